@@ -1,0 +1,684 @@
+Delano-DBF interface specification
+==================================
+
+Delano-DBF is a wideband receive beamformer with one clock. Every cycle it takes one
+complex sample from every antenna element, splits each element into 32 subbands, forms
+user and auxiliary beams in every subband, subtracts the adaptive canceller's estimate of
+the interference from each user beam, and rebuilds each user beam as a full-rate sample
+stream. This document specifies what you see at the ports and registers. It is complete
+enough to verify from; where it and the RTL disagree, this document decides.
+
+Builds
+------
+
+Both builds use the top module ``dln_top`` with different parameters. Rates, the subband
+count, the frame length and the prototype length are the same in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``N_ELEM``
+     - ``N_USER``
+     - ``N_AUX``
+     - File list
+   * - large
+     - 32
+     - 4
+     - 8
+     - ``rtl/dln_large.f``
+   * - small
+     - 8
+     - 2
+     - 4
+     - ``rtl/dln_small.f``
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` (460.8 MHz). ``rst_ni`` is the only asynchronous
+input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, one element sample per cycle
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously inside the block
+   * - ``sync_i``
+     - in
+     - 1
+     - Sync pulse, one cycle high, arms lane alignment
+   * - ``s_axis_elem_tvalid/tready``
+     - in/out
+     - ``N_ELEM``
+     - Element lane handshake, one AXI4-Stream lane per element
+   * - ``s_axis_elem_tdata``
+     - in
+     - ``N_ELEM`` x 32
+     - Element sample, real part in bits 15:0, imaginary part in bits 31:16
+   * - ``s_axis_elem_tuser``
+     - in
+     - ``N_ELEM``
+     - Start flag, marks the beat whose sample time is ``SYNC_TIME``
+   * - ``s_apb_*``
+     - slave
+     - 12-bit address, 32-bit data
+     - APB4 register port (``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``,
+       ``pstrb``, ``pprot``, ``pready``, ``prdata``, ``pslverr``)
+   * - ``s_axi_*``
+     - slave
+     - 17-bit address, 128-bit data, 4-bit ID
+     - AXI4 weight loader (AW, W, B, AR and R channels, no lock, cache, QoS or user
+       signals)
+   * - ``m_axis_beam_tvalid/tready``
+     - out/in
+     - ``N_USER``
+     - User beam handshake, one AXI4-Stream master per user beam
+   * - ``m_axis_beam_tdata``
+     - out
+     - ``N_USER`` x 32
+     - Beam sample, same format as the element samples
+   * - ``m_axis_beam_tlast``
+     - out
+     - ``N_USER``
+     - Last beat of a 16-sample block
+   * - ``m_axis_beam_tuser``
+     - out
+     - ``N_USER`` x 74
+     - Beat sideband (see Beam outputs)
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, OR of the enabled sticky status bits
+
+Samples and weights are two's complement. A complex sample has a 16-bit real part in
+bits 15:0 and a 16-bit imaginary part in bits 31:16, on the ports, in the weight tables
+and in the calibration table.
+
+Reset
+-----
+
+While ``rst_ni`` is low every flop of the block is reset. The release is synchronized by
+two flops, so the logic leaves reset on the second rising edge after ``rst_ni`` rises.
+The block then clears both banks of every beam weight table, which takes 32 cycles, and
+sets ``STATUS.INIT_DONE``. From reset until ``INIT_DONE`` no port accepts a transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - During reset and the clearing sweep
+   * - Element lanes
+     - ``tready`` low
+   * - APB
+     - ``pready`` low, so an access in progress waits until ``INIT_DONE``
+   * - AXI4
+     - ``awready``, ``wready``, ``arready`` low, ``bvalid`` and ``rvalid`` low
+   * - Beam outputs
+     - ``tvalid`` low
+   * - ``irq_o``
+     - low
+   * - ``sync_i``
+     - ignored
+
+After reset the time base is stopped, no lane is aligned, every register holds its reset
+value, both calibration banks hold unity for every element, no element is masked, every
+weight table holds zero, and every beam's active bank is bank 0. Every user beam
+therefore outputs nothing until the first alignment and zero samples until its first
+commit. The first access on any port may start in the cycle after ``INIT_DONE`` rises.
+
+Element lanes and alignment
+---------------------------
+
+Each lane has a 32-entry deskew FIFO. Alignment supports a lane-to-lane skew of up to 24
+samples between the marked beats.
+
+#. A pulse on ``sync_i`` arms alignment. ``LANE_EN`` is sampled at the pulse. Disabled
+   lanes keep ``tready`` high, discard their beats and carry zero samples.
+#. Each enabled lane discards beats until it accepts a beat with ``tuser`` high (its
+   marked beat). From the marked beat onward the lane writes one FIFO entry every cycle:
+   the accepted beat, or a zero flagged as a gap in a cycle without a beat.
+#. The lanes are released together two cycles after the cycle in which the last enabled
+   lane accepts its marked beat. In the release cycle every enabled lane pops its marked
+   beat, and from then on the ingress pops one entry from every enabled lane every cycle.
+#. The sample popped in the release cycle has sample time ``SYNC_TIME`` (bits 3:0 are
+   always zero). Each later cycle's sample has the next time. ``TIME`` reads the time of
+   the sample popped in the cycle of the read.
+
+A lane's ``tready`` is high whenever its logic is out of reset and the clearing sweep is
+done, unless its FIFO is full and not popped in the same cycle. Before release, a FIFO
+that fills (a skew of more than 31 samples) counts an overrun on that lane, sets
+``IRQ_STATUS.ALIGN_FAIL`` and restarts alignment: every enabled lane empties its FIFO and
+discards beats until its next marked beat. After release a lane writes and pops one entry
+per cycle, so its FIFO level stays at the skew it was released with.
+
+After release, a cycle without a beat on an enabled lane is a gap. The lane writes a zero
+in that sample's slot, so the lane never slips in time, and counts the gap. A run of gaps
+that reaches ``LINK_DROP_CYCLES`` counts one link drop, and the lane goes on carrying
+zeros until beats return. An empty FIFO at a pop counts an underrun and yields a zero. A
+beat that arrives at a full FIFO counts an overrun and is dropped. Marked beats after
+release are ordinary beats.
+
+A new pulse on ``sync_i`` while running realigns every lane. From the pulse the ingress
+emits zero samples. The frame in progress at the pulse is completed with zeros and keeps
+its tag and generation. The frames after it, up to the release, are fill frames (see
+Frames). At the release the time base reloads from ``SYNC_TIME``.
+
+Sample time, frames and generations
+-----------------------------------
+
+A frame is 16 consecutive samples whose first sample time is a multiple of 16. The frame
+tag is the sample time of its first sample. Every release starts a new timeline and
+increments the 4-bit alignment generation (``STATUS.GEN``).
+
+* Frames of a running timeline are valid frames of that generation.
+* Frames between a sync pulse and the next release are fill frames. They hold zeros,
+  belong to the generation before the pulse, and continue its tags.
+* Before the first release every frame is an invalid frame of generation 0.
+
+The time base is running from a release until the next sync pulse. While it is not
+running, commits are refused.
+
+Calibration and mask
+--------------------
+
+Each element sample is multiplied by the element's calibration coefficient ``c`` from
+the active calibration bank (complex Q2.14, unity is ``0x00004000``):
+
+.. code-block:: text
+
+   p = x * c                          (exact complex product)
+   y = sat16((p + 2^13) >>> 14)       (each part separately)
+
+``sat16`` clips to [-32768, 32767]. A masked element, a disabled lane and a gap give an
+exact zero. Calibration and mask commits switch on the sample whose time equals the
+commit time.
+
+Filter banks
+------------
+
+The analysis bank splits each element into 32 subbands, decimated by 16 and 2x
+oversampled. With ``h[n]`` the 256-tap real prototype, ``W = exp(j 2 pi / 32)``, frame
+``m`` with tag ``16 m`` and ``t_m = 16 m + 15``, subband ``k`` of element ``e`` is
+
+.. code-block:: text
+
+   X[e,k,m] = G_A * sum_{n=0}^{255} h[n] * x_e[t_m - n] * W^(-k (t_m - n))
+
+Subband ``k`` is centred at ``k x 14.4 MHz`` (``k = 16`` is the Nyquist band). The
+synthesis bank rebuilds each user beam from its subband samples ``Y[b,k,m]``:
+
+.. code-block:: text
+
+   y_b[tau] = G_S * sum_m h[tau + 255 - t_m] * sum_{k=0}^{31} Y[b,k,m] * W^(k (tau + 255))
+
+where ``h`` is zero outside 0 to 255. The prototype, ``G_A`` and ``G_S`` are given in
+Filter bank constants below. With pass-through weights, ``y_b[tau]`` reconstructs the
+element sample ``x_e[tau]`` under the time tag ``tau``. Output block ``tau = 16 j`` to
+``16 j + 15`` uses synthesis frames ``j`` to ``j + 15`` and so input frames ``j - 15`` to
+``j + 15``.
+
+Filter bank constants
+~~~~~~~~~~~~~~~~~~~~~
+
+The prototype table is generated by ``scripts/gen_proto.py``, which writes
+``rtl/dln_proto_pkg.sv``. Its header states the scaling of the stored coefficients.
+``G_A`` and ``G_S`` are chosen so that the chain from ``x`` to ``y`` has unity gain.
+
+Subband order
+~~~~~~~~~~~~~
+
+Inside the block each frame's 32 subbands travel as 16 slots of two lanes. Subband ``k``
+is on lane ``k / 16`` in slot ``bitrev4(k mod 16)``. This order is not visible at the
+ports, but the weight tables are addressed by natural subband index.
+
+Beamformer
+----------
+
+For every beam ``b`` (user beams 0 to ``N_USER - 1``, then auxiliary beams), every
+subband ``k`` and every frame, with ``w[b,k,e]`` from the beam's active bank (complex
+Q2.14, applied as stored, not conjugated):
+
+.. code-block:: text
+
+   s = sum_e w[b,k,e] * X[e,k,m]      (exact)
+   B[b,k,m] = sat16((s + 2^13) >>> 14)
+
+A sample whose real or imaginary part clips counts one beamformer saturation for the
+beam.
+
+Canceller
+---------
+
+Each user beam ``u`` subtracts its auxiliary estimate, with ``v[u,k,a]`` the canceller
+weight (complex Q4.12) for auxiliary beam ``a`` and ``AUX_SEL`` the beam's selection:
+
+.. code-block:: text
+
+   acc = B[u,k,m] * 2^12 - sum_{a in AUX_SEL} conj(v[u,k,a]) * B[N_USER + a,k,m]
+   Y[u,k,m] = sat16((acc + 2^11) >>> 12)
+
+A clipped sample counts one canceller saturation for the beam. While a beam's
+``ADAPT_CTRL.ENABLE`` is low, and for every subband whose solution has been zeroed, the
+canceller weights are zero and ``Y = B``. The adaptive solver that supplies ``v`` is not
+in this release, so every user beam's canceller weights stay zero and ``Y = B``.
+
+Accuracy
+--------
+
+The calibration multiply, beamformer and canceller are bit-exact to the formulas above.
+The filter banks are not. For a wideband complex Gaussian input of -12 dBFS per part and
+pass-through weights, the error between each beam output and the float model of the
+formulas above, and between the beam output and the element input, is at least 60 dB
+below the signal.
+
+Beam outputs
+------------
+
+Each user beam has an AXI4-Stream master. ``tlast`` marks beat 15 of each 16-sample
+block. ``tuser`` holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:0
+     - ``TIME``
+     - Sample time of this beat's sample
+   * - 71:64
+     - ``EPOCH``
+     - Weight epoch of the block's oldest synthesis frame
+   * - 72
+     - ``TRANS``
+     - The block's synthesis frames span two weight epochs
+   * - 73
+     - ``DISC``
+     - A block of this beam was lost before this one, or this block starts a timeline
+
+``TIME``, ``EPOCH``, ``TRANS`` and ``DISC`` are constant over the 16 beats of a block,
+except that ``TIME`` counts up by one per beat.
+
+Block delivery
+~~~~~~~~~~~~~~
+
+Block ``F`` (tag ``F``, reconstructing input frame ``F``) is considered for delivery only
+if frame ``F`` is valid.
+
+* If any of frames ``F - 240`` to ``F - 16`` is not of ``F``'s generation, the block
+  starts its timeline and is not delivered and not counted.
+* Otherwise, if any of frames ``F + 16`` to ``F + 240`` is not of ``F``'s generation (the
+  old timeline ended within 15 frames of ``F``), the block is dropped and counted.
+* Otherwise the block enters the 64-beat skid buffer if it has room for 16 beats, and is
+  dropped and counted if not.
+
+The first delivered block of a timeline, and the first delivered block after a dropped
+one, has ``DISC`` set. A dropped block increments the beam's ``OUT_DROP`` counter and
+sets ``IRQ_STATUS.OUT_DROP``. So, per beam, the delivered samples are exactly the samples
+of valid frames, minus the first 15 frames of each timeline, minus the counted drops,
+each under its own time tag.
+
+Epoch and transition
+~~~~~~~~~~~~~~~~~~~~
+
+A user beam frame carries the epoch of the latest commit that switched the beam's own
+weights or the auxiliary set. If such a commit switched at frame ``T``, blocks with tag
+``F < T - 240`` carry the old epoch with ``TRANS`` low, blocks with
+``T - 240 <= F < T`` carry the old epoch with ``TRANS`` high, and blocks with ``F >= T``
+carry the new epoch. After reset every epoch is 0.
+
+Latency
+~~~~~~~
+
+With the modem ready, the beat carrying sample time ``t`` is presented a fixed number of
+cycles after the sample with time ``t`` was accepted on the last lane to see its marked
+beat. This element-to-beam latency is the same for every sample, beam and
+reconfiguration, and must not exceed 512 cycles.
+
+Weight loader
+-------------
+
+The AXI4 slave writes weight tables into the shadow bank, four 32-bit words per beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Region
+     - Word offset in region
+   * - ``0x00000 + 0x1000 b``
+     - User beam ``b`` (``b < N_USER``)
+     - ``(32 k + e) x 4`` for subband ``k`` and element ``e``
+   * - ``0x08000 + 0x1000 a``
+     - Auxiliary beam ``a`` (``a < N_AUX``)
+     - ``(32 k + e) x 4``
+   * - ``0x10000``
+     - Calibration
+     - ``e x 4``
+
+Every region is 4 KiB in both builds. Words of elements ``e >= N_ELEM`` inside a present
+region are accepted and discarded, so firmware can use one layout for both builds.
+
+A burst's target is the user beam, the auxiliary set (every auxiliary region) or the
+calibration bank that its address falls in. The loader takes one burst at a time and
+checks it once, when the write address is accepted, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Response
+   * - Any byte of the burst outside the present regions (a beam not in the build, or no
+       region)
+     - DECERR
+   * - ``AWBURST`` not INCR, ``AWSIZE`` not 16 bytes, or ``AWADDR`` not 16-byte aligned
+     - SLVERR
+   * - The target has a pending commit
+     - SLVERR
+   * - A beat with a ``WSTRB`` that is not all ones
+     - SLVERR
+
+Every beat of a refused burst is still accepted. The loader holds an accepted burst in a
+4 KiB burst buffer and writes it into the target's shadow bank only when its last beat
+has arrived with all strobes set, so a refused burst writes nothing, whichever beat was
+bad. The write response follows the last RAM write. ``awready`` stays low from the
+acceptance of a write address until its response handshake, and ``wready`` is low while
+no burst is open. From write-address acceptance until the response handshake the burst
+holds its target open, and a commit naming an open target is refused.
+
+Reads are not supported, because the table read ports are busy every cycle. The loader
+accepts a read address, returns ``ARLEN + 1`` beats with zero data, ``RRESP`` SLVERR and
+``RLAST`` on the last beat, and then accepts the next.
+
+Commits
+-------
+
+A commit names a set of targets (any user beams, the auxiliary set, the calibration bank
+and the element mask), a sample time ``T`` and an 8-bit epoch. Firmware writes
+``COMMIT_TIME_LO``, ``COMMIT_TIME_HI`` and then ``COMMIT``; the write to ``COMMIT`` is
+the request. The request is checked in this order, and the first failing check refuses
+it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Refused when
+   * - 6
+     - ``NO_TIME``
+     - The time base is not running
+   * - 5
+     - ``NO_TARGET``
+     - No target is named
+   * - 1
+     - ``UNALIGNED``
+     - ``T`` is not a multiple of 16
+   * - 2
+     - ``LATE``
+     - ``T < TIME + 64`` (``COMMIT_MIN_LEAD``), with ``TIME`` the sample time of the
+       cycle in which the ``COMMIT`` write completes
+   * - 3
+     - ``PENDING``
+     - A named target has a pending commit
+   * - 4
+     - ``AXI_OPEN``
+     - A named target has an open AXI burst
+
+A refused request changes nothing except ``COMMIT_STATUS``, ``IRQ_STATUS.COMMIT_ERR`` and
+``PSLVERR``, which is high on the refused write. An accepted request (code 0, ``OK``)
+becomes one pending entry. The entry keeps its targets, ``T``, the epoch, the current
+generation and, if it names the mask, a copy of ``MASK_SHADOW`` taken at acceptance, so
+later shadow writes affect only later commits.
+
+A pending entry applies each of its targets at time ``T`` of its own generation:
+
+* The calibration bank and the mask switch at the ingress on the sample with time ``T``.
+* User beam weights and the auxiliary set switch at the beamformer on frame ``T``: every
+  subband of that frame and later frames uses the new bank.
+
+As each target applies, its bank flips (its shadow becomes active and the old active
+becomes shadow) and its ``ACTIVE_EPOCH`` takes the entry's epoch. The entry stays pending
+until its last target applies. A commit is never applied early or late.
+
+Cancels
+~~~~~~~
+
+A write to ``CANCEL`` names targets. Every pending entry that has a named target is
+cancelled whole, if the time base has not reached its ``T``. An entry whose ``T`` has been
+reached stays and applies whole. ``COMMIT_STATUS.CANCEL_CODE`` reports ``CANCEL_OK`` (8)
+if every named pending entry was cancelled, ``CANCEL_LATE`` (9) if any of them had
+reached ``T``, and ``CANCEL_NONE`` (10) if no named target was pending. ``PSLVERR`` is
+high for ``CANCEL_LATE`` and ``CANCEL_NONE``.
+
+Re-sync
+~~~~~~~
+
+At a sync pulse while running, every pending entry whose ``T`` is later than the time of
+the sample in the pulse cycle is cancelled with code ``SYNC_CANCEL`` (7), reported in
+``COMMIT_STATUS.SYNC_CODE`` and ``IRQ_STATUS.SYNC_CANCEL``. An entry whose ``T`` had been
+reached completes on its own generation's frames, which are still in the pipeline. At the
+release, any entry of an older generation that is still pending is cancelled the same
+way. A frame only ever applies entries of its own generation.
+
+Order where requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in the same cycle
+     - Outcome
+   * - ``COMMIT`` write completes and a write address for a named target is accepted
+     - The commit is checked first and accepted, and the burst is refused with SLVERR
+   * - ``COMMIT`` write and a sync pulse
+     - The pulse wins and the commit is refused with ``NO_TIME``
+   * - ``CANCEL`` write and the time base reaching ``T``
+     - ``T`` is reached when ``TIME >= T`` in the cycle the write completes, and the
+       entry then stays
+   * - ``MASK_SHADOW`` write and a mask commit
+     - The commit captures the shadow value before the write
+   * - A target applies and a new commit for it completes
+     - The new commit sees the target still pending and is refused with ``PENDING``
+   * - A counter event and a read of that counter
+     - The read returns the count without the event, and the event is counted after the
+       clear
+   * - Reads of ``TIME_LO`` then ``TIME_HI``
+     - ``TIME_HI`` returns the high word latched by the last ``TIME_LO`` read
+
+Register map
+------------
+
+Registers are 32 bits wide at word addresses. ``PSTRB`` and ``PPROT`` are ignored. An
+access to an address not in the map returns zero with ``PSLVERR`` high and writes
+nothing. Writes to read-only registers are ignored without error. Counters are 32-bit,
+saturate at all ones and clear on read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x444C4E01
+     - Block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - 7:0 ``N_ELEM``, 15:8 ``N_USER``, 23:16 ``N_AUX``, 31:24 subband count (32)
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 ``INIT_DONE``, 1 ``ALIGNING``, 2 ``RUNNING``, 7:4 ``GEN``
+   * - 0x00C
+     - ``LANE_EN``
+     - RW
+     - all ones
+     - One bit per element, sampled at each sync pulse
+   * - 0x010
+     - ``SYNC_TIME_LO``
+     - RW
+     - 0
+     - Low word of the time loaded at release, bits 3:0 read as zero
+   * - 0x014
+     - ``SYNC_TIME_HI``
+     - RW
+     - 0
+     - High word
+   * - 0x018
+     - ``LINK_DROP_CYCLES``
+     - RW
+     - 64
+     - 15:0 gap run length that counts a link drop (0 acts as 1)
+   * - 0x01C
+     - ``TIME_LO``
+     - RO
+     - 0
+     - Low word of the sample time, latches the high word
+   * - 0x020
+     - ``TIME_HI``
+     - RO
+     - 0
+     - High word latched by the last ``TIME_LO`` read
+   * - 0x024
+     - ``COMMIT_TIME_LO``
+     - RW
+     - 0
+     - Low word of ``T``
+   * - 0x028
+     - ``COMMIT_TIME_HI``
+     - RW
+     - 0
+     - High word of ``T``
+   * - 0x02C
+     - ``COMMIT``
+     - RW
+     - 0
+     - Write requests a commit. ``N_USER - 1``:0 user beams, 8 auxiliary set, 9
+       calibration, 10 mask, 23:16 epoch. Reads return the last written value
+   * - 0x030
+     - ``CANCEL``
+     - RW
+     - 0
+     - Write requests a cancel, target bits as in ``COMMIT``
+   * - 0x034
+     - ``COMMIT_STATUS``
+     - RO
+     - 0
+     - 3:0 ``COMMIT_CODE`` of the last commit request, 7:4 ``CANCEL_CODE`` of the last
+       cancel, 11:8 ``SYNC_CODE`` (7 after a sync cancelled an entry, cleared by the next
+       commit request)
+   * - 0x038
+     - ``PENDING``
+     - RO
+     - 0
+     - Targets with a pending commit, bits as in ``COMMIT``
+   * - 0x03C
+     - ``AXI_OPEN``
+     - RO
+     - 0
+     - Targets with an open AXI burst, bits as in ``COMMIT``
+   * - 0x040
+     - ``EPOCH_USER``
+     - RO
+     - 0
+     - ``ACTIVE_EPOCH`` of user beam ``b`` in bits ``8 b + 7``:``8 b``
+   * - 0x044
+     - ``EPOCH_OTHER``
+     - RO
+     - 0
+     - 7:0 auxiliary set, 15:8 calibration, 23:16 mask
+   * - 0x048
+     - ``MASK_SHADOW``
+     - RW
+     - 0
+     - One bit per element, 1 masks the element at the next mask commit
+   * - 0x04C
+     - ``MASK_ACTIVE``
+     - RO
+     - 0
+     - Mask in use at the ingress
+   * - 0x050
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Sticky: 0 ``COMMIT_ERR``, 1 ``CANCEL_ERR``, 2 ``SYNC_CANCEL``, 3 ``ALIGN_FAIL``, 4
+       ``LINK_DROP``, 5 ``LANE_ERR`` (underrun or overrun after release), 6
+       ``COMB_SAT``, 7 ``CANC_SAT``, 8 ``OUT_DROP``, 9 ``AXI_ERR`` (refused burst)
+   * - 0x054
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits, 1 enables the bit onto ``irq_o``
+   * - 0x080 + 4 b
+     - ``ADAPT_CTRL[b]``
+     - RW
+     - 0
+     - Per user beam: 0 ``ENABLE``, 7:4 ``LAMBDA_SHIFT``, 11:8 ``INPUT_SHIFT``,
+       ``16 + N_AUX - 1``:16 ``AUX_SEL``
+   * - 0x100 + 4 b
+     - ``COMB_SAT[b]``
+     - RC
+     - 0
+     - Beamformer saturations of beam ``b``, user beams first, then auxiliary beams
+   * - 0x140 + 4 u
+     - ``CANC_SAT[u]``
+     - RC
+     - 0
+     - Canceller saturations of user beam ``u``
+   * - 0x150 + 4 u
+     - ``OUT_DROP[u]``
+     - RC
+     - 0
+     - Dropped output blocks of user beam ``u``
+   * - 0x200 + 16 e
+     - ``GAPS[e]``
+     - RC
+     - 0
+     - Gap samples on lane ``e`` after release
+   * - 0x204 + 16 e
+     - ``UNDERRUNS[e]``
+     - RC
+     - 0
+     - Underruns on lane ``e``
+   * - 0x208 + 16 e
+     - ``OVERRUNS[e]``
+     - RC
+     - 0
+     - Overruns on lane ``e``, before or after release
+   * - 0x20C + 16 e
+     - ``LINK_DROPS[e]``
+     - RC
+     - 0
+     - Link drops on lane ``e``
+
+Registers for beams, auxiliary beams or elements that a build does not have are not in
+its map. The C header ``sw/dln_regs.h`` gives the same offsets and fields.
+
+Every APB access completes with zero or more wait states. A ``COMMIT`` or ``CANCEL``
+write may take a few wait states for its checks.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A bit is set by
+its event and cleared by writing 1 to it. An event in the cycle of the clearing write
+leaves the bit set.
