@@ -1,0 +1,81 @@
+# Delano-DBF build and test targets
+
+SHELL       := /bin/bash
+BUILD       ?= build
+JOBS        ?= $(shell nproc)
+VERILATOR   ?= verilator
+PYTHON      ?= python3
+
+RTL_LARGE   := rtl/dln_large.f
+RTL_SMALL   := rtl/dln_small.f
+
+VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+                --x-assign unique --x-initial unique -j $(JOBS) \
+                -CFLAGS "-O1" -Idv/common
+
+UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
+TOP_TESTS   := $(sort $(basename $(notdir $(wildcard dv/top/tests/*.cfg))))
+
+.PHONY: all lint elab test unit top tb-large tb-small proto clean $(addprefix unit-,$(UNIT_TESTS))
+
+CFG         ?= large
+TEST        ?= smoke
+SEED        ?= 1
+
+all: lint elab test
+
+# Prototype table (generated, committed)
+proto:
+	$(PYTHON) scripts/gen_proto.py --out rtl/dln_proto_pkg.sv
+
+# Verilator -Wall and slang on each shipped build
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/dln_lint.vlt -f $(RTL_LARGE) --top-module dln_top
+	$(VERILATOR) --lint-only -Wall rtl/dln_lint.vlt -f $(RTL_SMALL) --top-module dln_top \
+	  -GN_ELEM=8 -GN_USER=2 -GN_AUX=4
+	slang -f $(RTL_LARGE) --top dln_top -Weverything
+	slang -f $(RTL_SMALL) --top dln_top -Weverything -G N_ELEM=8 -G N_USER=2 -G N_AUX=4
+
+# Yosys reads the whole design and checks its structure
+elab:
+	mkdir -p $(BUILD)/elab
+	bash syn/elab.sh $(RTL_LARGE) large $(BUILD)/elab
+	bash syn/elab.sh $(RTL_SMALL) small $(BUILD)/elab
+
+# Unit testbench: dv/unit/<name>/files.f, optional prep.py before and check.py after the run
+unit-%:
+	@echo "=== unit $*"
+	@mkdir -p $(BUILD)/unit-$*
+	@if [ -f dv/unit/$*/prep.py ]; then $(PYTHON) dv/unit/$*/prep.py $(BUILD)/unit-$*; fi
+	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_dln_$* -f $(RTL_LARGE) -f dv/unit/$*/files.f \
+	  --Mdir $(BUILD)/unit-$*/obj -o ../Vtb > $(BUILD)/unit-$*/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/unit-$*/build.log; exit 1; }
+	cd $(BUILD)/unit-$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+1 | tee run.log
+	@grep -q "^TEST PASSED" $(BUILD)/unit-$*/run.log
+	@if [ -f dv/unit/$*/check.py ]; then $(PYTHON) dv/unit/$*/check.py $(BUILD)/unit-$*; fi
+
+unit: $(addprefix unit-,$(UNIT_TESTS))
+
+# Top-level testbench for one build
+tb-%:
+	@echo "=== build tb_top ($*)"
+	@mkdir -p $(BUILD)/top-$*
+	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_top -f rtl/dln_$*.f -f dv/top/files.f \
+	  --Mdir $(BUILD)/top-$*/obj -o ../Vtb > $(BUILD)/top-$*/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/top-$*/build.log; exit 1; }
+
+# One top-level test: CFG=large|small TEST=name SEED=n
+top:
+	@echo "=== top $(CFG) $(TEST) seed $(SEED)"
+	@mkdir -p $(BUILD)/top-$(CFG)/$(TEST)
+	@if [ -f dv/py/prep_$(TEST).py ]; then $(PYTHON) dv/py/prep_$(TEST).py $(BUILD)/top-$(CFG)/$(TEST) $(CFG); fi
+	cd $(BUILD)/top-$(CFG)/$(TEST) && ../Vtb +TEST=$(TEST) +SEED=$(SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(SEED) | tee run.log
+	@grep -q "^TEST PASSED" $(BUILD)/top-$(CFG)/$(TEST)/run.log
+	@if [ -f dv/py/check_$(TEST).py ]; then $(PYTHON) dv/py/check_$(TEST).py $(BUILD)/top-$(CFG)/$(TEST) $(CFG); fi
+
+test:
+	bash scripts/run_tests.sh
+
+clean:
+	rm -rf $(BUILD)
