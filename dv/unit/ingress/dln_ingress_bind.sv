@@ -1,0 +1,41 @@
+// Ingress checker binding
+
+bind dln_ingress dln_ingress_chk #(
+    .N_ELEM(N_ELEM)
+) u_ingress_chk (
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_ni),
+    .sync_take                 (sync_take),
+    .search                    (search),
+    .restart                   (restart),
+    .all_marked                (all_marked),
+    .live                      (live),
+    .state_q                   (state_q),
+    .ingress_afb_data          (ingress_afb_data),
+    .ingress_afb_side          (ingress_afb_side),
+    .ingress_wbank_time        (ingress_wbank_time),
+    .ingress_wbank_release     (ingress_wbank_release),
+    .ingress_wbank_aligning    (ingress_wbank_aligning),
+    .ingress_wbank_cal_applied (ingress_wbank_cal_applied),
+    .ingress_wbank_mask_applied(ingress_wbank_mask_applied)
+);
+
+bind dln_ingress_lane dln_ingress_lane_chk #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_lane_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .init_done_i           (init_done_i),
+    .s_axis_tready         (s_axis_tready),
+    .align_lane_flush      (align_lane_flush),
+    .align_lane_emit       (align_lane_emit),
+    .write_req             (write_req),
+    .read_req              (read_req),
+    .fifo_wr               (fifo_wr),
+    .fifo_rd               (fifo_rd),
+    .fifo_full             (fifo_full),
+    .fifo_empty            (fifo_empty),
+    .lane_align_overrun    (lane_align_overrun),
+    .underrun_p0           (underrun_p0),
+    .lane_wbank_underrun_p0(lane_wbank_underrun_p0)
+);

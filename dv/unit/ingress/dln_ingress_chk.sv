@@ -1,0 +1,129 @@
+// Ingress alignment and sideband checker
+
+module dln_ingress_chk
+  import dln_pkg::*;
+#(
+    parameter int unsigned N_ELEM = 32
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       sync_take,
+    input logic                       search,
+    input logic                       restart,
+    input logic                       all_marked,
+    input logic                       live,
+    input logic          [       2:0] state_q,
+    input dln_cpx_t      [N_ELEM-1:0] ingress_afb_data,
+    input dln_side_t                  ingress_afb_side,
+    input dln_timebase_t              ingress_wbank_time,
+    input logic                       ingress_wbank_release,
+    input logic                       ingress_wbank_aligning,
+    input logic                       ingress_wbank_cal_applied,
+    input logic                       ingress_wbank_mask_applied
+);
+
+  localparam int unsigned N_STATE = 5;
+  localparam int unsigned SETTLE = 8;
+
+  logic [3:0] settle_q;
+  logic       settled;
+
+  // Let the output pipeline fill after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (settle_q != 4'(SETTLE)) begin
+      settle_q <= settle_q + 4'd1;
+    end
+  end
+
+  assign settled = (settle_q == 4'(SETTLE));
+
+  // Check the state encoding
+  a_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(state_q) < N_STATE);
+
+  // Check the output slot sequence: the next slot, or slot 0 of a released frame
+  a_slot_sequence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      settled |=> (ingress_afb_side.slot == SLOT_W'($past(
+      ingress_afb_side.slot
+  ) + 1)) || (ingress_afb_side.slot == '0 && ingress_afb_side.valid &&
+              ingress_afb_side.gen == GEN_W'($past(
+      ingress_afb_side.gen
+  ) + 1)));
+
+  // Check that tag, generation and valid hold within a frame
+  a_frame_fields_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      settled && ingress_afb_side.slot != '0 |-> $stable(
+      ingress_afb_side.tag
+  ) && $stable(
+      ingress_afb_side.gen
+  ) && $stable(
+      ingress_afb_side.valid
+  ));
+
+  // Check frame tags: a multiple of 16, one frame apart unless a release intervenes
+  a_tag_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_afb_side.tag[SLOT_W-1:0] == '0);
+  a_tag_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled && $past(
+      ingress_afb_side.slot
+  ) == SLOT_W'(N_SLOT - 1) && ingress_afb_side.gen == $past(
+      ingress_afb_side.gen
+  ) && ($past(
+      ingress_afb_side.tag
+  ) != '0 || $past(
+      ingress_afb_side.valid
+  )) |-> ingress_afb_side.tag == $past(
+      ingress_afb_side.tag
+  ) + TIME_W'(HOP));
+
+  // Check that invalid frames carry zeros
+  a_invalid_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ingress_afb_side.valid |-> ingress_afb_data == '0);
+
+  // Check the time base
+  a_running_not_aligning :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(ingress_wbank_time.running && ingress_wbank_aligning));
+  a_time_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ingress_wbank_time.running && !ingress_wbank_release |->
+      ingress_wbank_time.now == $past(
+      ingress_wbank_time.now
+  ) + TIME_W'(1));
+  a_release_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ingress_wbank_release |-> ingress_wbank_time.now[SLOT_W-1:0] == '0);
+  a_gen_changes_at_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_time.gen != $past(
+      ingress_wbank_time.gen
+  ) |-> ingress_wbank_release);
+
+  // Check the release: two cycles after the last marked beat, and only from alignment
+  a_release_after_aligning :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_release |-> $past(
+      ingress_wbank_aligning
+  ));
+  a_release_two_cycles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      search && all_marked && !restart && !sync_take ##1 !sync_take |=> ingress_wbank_release);
+  a_release_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_release |-> $past(
+      search && all_marked && !restart && !sync_take, 2
+  ));
+
+  // Check that commits apply only on a running timeline
+  a_cal_applied_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_cal_applied |-> $past(
+      live
+  ));
+  a_mask_applied_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_mask_applied |-> $past(
+      live
+  ));
+
+endmodule

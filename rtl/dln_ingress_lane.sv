@@ -1,0 +1,141 @@
+// Element lane front end
+
+module dln_ingress_lane
+  import dln_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    input  logic                   s_axis_tvalid,
+    output logic                   s_axis_tready,
+    input  logic [ELEM_DATA_W-1:0] s_axis_tdata,
+    input  logic                   s_axis_tuser,
+
+    input logic        align_lane_enable,
+    input logic        align_lane_flush,
+    input logic        align_lane_search,
+    input logic        align_lane_read,
+    input logic        align_lane_emit,
+    input logic [15:0] wbank_lane_link_drop_cycles,
+
+    output logic     lane_align_marked,
+    output logic     lane_align_overrun,
+    output dln_cpx_t lane_cal_sample_p0,
+    output logic     lane_cal_sample_ok_p0,
+    output logic     lane_wbank_gap_p0,
+    output logic     lane_wbank_underrun_p0,
+    output logic     lane_wbank_link_drop_p0
+);
+
+  localparam int unsigned ENTRY_W = ELEM_DATA_W + 1;
+  localparam int unsigned GAP_BIT = ELEM_DATA_W;
+  localparam int unsigned RUN_W = 16;
+
+  logic               fifo_full;
+  logic               fifo_empty;
+  logic               fifo_wr;
+  logic               fifo_rd;
+  logic [ENTRY_W-1:0] fifo_wr_entry;
+  logic [ENTRY_W-1:0] fifo_rd_entry_p0;
+
+  logic               beat_accept;
+  logic               mark_now;
+  logic               marked_q;
+  logic               write_req;
+  logic               read_req;
+
+  logic               read_valid_p0;
+  logic               underrun_p0;
+  logic               gap_p0;
+
+  logic [  RUN_W-1:0] gap_run_q;
+  logic [    RUN_W:0] gap_run_next;
+  logic [  RUN_W-1:0] drop_limit;
+  logic               dropped_q;
+
+  // Hold off a beat only when full and not popped. The RAM is read a cycle ahead of the sample,
+  // so a full FIFO frees a slot in the priming cycle and a lane can be released at a skew of 31.
+  assign read_req = align_lane_enable & align_lane_read;
+  assign fifo_rd = read_req & ~fifo_empty;
+  assign s_axis_tready = init_done_i & ~(fifo_full & ~fifo_rd);
+  assign beat_accept = s_axis_tvalid & s_axis_tready;
+
+  // Find the marked beat
+  assign mark_now = align_lane_search & align_lane_enable & ~marked_q & beat_accept & s_axis_tuser;
+  assign lane_align_marked = marked_q | mark_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_q <= 1'b0;
+    end else if (align_lane_flush) begin
+      marked_q <= 1'b0;
+    end else if (mark_now) begin
+      marked_q <= 1'b1;
+    end
+  end
+
+  // Write one entry per cycle from the marked beat on, a flagged zero where no beat came
+  assign write_req = align_lane_enable & lane_align_marked;
+  assign lane_align_overrun = write_req & fifo_full & ~fifo_rd;
+  assign fifo_wr = write_req & ~lane_align_overrun;
+  assign fifo_wr_entry = beat_accept ? {1'b0, s_axis_tdata} : {1'b1, {ELEM_DATA_W{1'b0}}};
+
+  dln_deskew_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_fifo (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (align_lane_flush),
+      .wr_en_i  (fifo_wr),
+      .wr_data_i(fifo_wr_entry),
+      .rd_en_i  (fifo_rd),
+      .rd_data_o(fifo_rd_entry_p0),
+      .full_o   (fifo_full),
+      .empty_o  (fifo_empty)
+  );
+
+  // Mark what the RAM returns next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_p0 <= 1'b0;
+      underrun_p0   <= 1'b0;
+    end else begin
+      read_valid_p0 <= fifo_rd;
+      underrun_p0   <= read_req & fifo_empty;
+    end
+  end
+
+  assign gap_p0 = fifo_rd_entry_p0[GAP_BIT];
+  assign lane_cal_sample_p0 = dln_cpx_t'(fifo_rd_entry_p0[ELEM_DATA_W-1:0]);
+  assign lane_cal_sample_ok_p0 = read_valid_p0 & ~gap_p0;
+  assign lane_wbank_gap_p0 = align_lane_emit & read_valid_p0 & gap_p0;
+  assign lane_wbank_underrun_p0 = align_lane_emit & underrun_p0;
+
+  // Count one link drop per gap run, taking a limit of 0 as 1
+  assign drop_limit = (wbank_lane_link_drop_cycles == '0) ? RUN_W'(1'b1) : wbank_lane_link_drop_cycles;
+  assign gap_run_next = {1'b0, gap_run_q} + (RUN_W + 1)'(1'b1);
+  assign lane_wbank_link_drop_p0 = lane_wbank_gap_p0 & ~dropped_q &
+      (gap_run_next >= {1'b0, drop_limit});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_run_q <= '0;
+      dropped_q <= 1'b0;
+    end else if (lane_wbank_gap_p0) begin
+      if (!gap_run_next[RUN_W]) begin
+        gap_run_q <= gap_run_next[RUN_W-1:0];
+      end
+      if (lane_wbank_link_drop_p0) begin
+        dropped_q <= 1'b1;
+      end
+    end else begin
+      gap_run_q <= '0;
+      dropped_q <= 1'b0;
+    end
+  end
+
+endmodule
