@@ -1,0 +1,732 @@
+// Canceller test environment
+
+module tb_canc_env
+  import dln_pkg::*;
+#(
+    parameter int unsigned N_USER = 4,
+    parameter int unsigned N_AUX  = 8,
+    parameter string       NAME   = "large",
+    parameter int unsigned ROUNDS = 200
+) (
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o
+);
+
+  localparam int unsigned N_BEAM = N_USER + N_AUX;
+  localparam int unsigned USER_W = (N_USER > 1) ? $clog2(N_USER) : 1;
+  localparam int unsigned MAX_LATENCY = 16;
+  localparam int unsigned FLIP_WINDOW = 4;
+  localparam int unsigned HIST = 64;
+  localparam logic [TIME_W-1:0] MARK_TAG = 64'h5A5A_0000_0000_0000;
+  localparam int unsigned MAX_PRINT = 20;
+
+  typedef enum int unsigned {
+    OP_WRITE_POST,
+    OP_HELD,
+    OP_ZERO,
+    OP_ZERO_AND_POST,
+    OP_BYPASS,
+    OP_AUX_SEL,
+    OP_RESYNC,
+    OP_COUNT
+  } op_e;
+
+  typedef dln_wgt_t [N_AUX-1:0] aux_weight_t;
+
+  typedef struct {
+    dln_side_t                         side;
+    logic [N_USER-1:0][EPOCH_W-1:0]    epoch;
+    dln_cpx_t [N_USER-1:0][N_LANE-1:0] beam;
+    logic [N_USER-1:0][N_LANE-1:0]     clip;
+  } expect_t;
+
+  // Device under test
+  logic                                rst_n;
+  dln_cpx_t  [N_USER-1:0][ N_LANE-1:0] comb_canc_main;
+  dln_cpx_t  [ N_AUX-1:0][ N_LANE-1:0] comb_canc_aux;
+  logic      [N_BEAM-1:0][ N_LANE-1:0] comb_canc_sat;
+  dln_side_t                           comb_canc_side;
+  logic      [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch;
+  logic      [N_USER-1:0][  N_AUX-1:0] wbank_canc_aux_sel;
+  logic      [N_USER-1:0]              wbank_canc_bypass;
+  logic                                qrd_canc_wr_en;
+  logic      [USER_W-1:0]              qrd_canc_wr_beam;
+  logic      [ SUB_W-1:0]              qrd_canc_wr_subband;
+  dln_wgt_t  [ N_AUX-1:0]              qrd_canc_wr_weight;
+  logic                                qrd_canc_post_en;
+  logic      [USER_W-1:0]              qrd_canc_post_beam;
+  logic      [ N_SUB-1:0]              qrd_canc_post_mask;
+  logic      [N_USER-1:0]              qrd_canc_zero;
+  logic      [N_USER-1:0]              canc_qrd_flip;
+  logic      [N_USER-1:0]              canc_wbank_sat;
+  dln_cpx_t  [N_USER-1:0][ N_LANE-1:0] canc_sfb_data;
+  dln_side_t                           canc_sfb_side;
+  logic      [N_USER-1:0][EPOCH_W-1:0] canc_sfb_epoch;
+
+  dln_canc #(
+      .N_USER(N_USER),
+      .N_AUX (N_AUX)
+  ) u_dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .comb_canc_main     (comb_canc_main),
+      .comb_canc_aux      (comb_canc_aux),
+      .comb_canc_sat      (comb_canc_sat),
+      .comb_canc_side     (comb_canc_side),
+      .comb_canc_epoch    (comb_canc_epoch),
+      .wbank_canc_aux_sel (wbank_canc_aux_sel),
+      .wbank_canc_bypass  (wbank_canc_bypass),
+      .qrd_canc_wr_en     (qrd_canc_wr_en),
+      .qrd_canc_wr_beam   (qrd_canc_wr_beam),
+      .qrd_canc_wr_subband(qrd_canc_wr_subband),
+      .qrd_canc_wr_weight (qrd_canc_wr_weight),
+      .qrd_canc_post_en   (qrd_canc_post_en),
+      .qrd_canc_post_beam (qrd_canc_post_beam),
+      .qrd_canc_post_mask (qrd_canc_post_mask),
+      .qrd_canc_zero      (qrd_canc_zero),
+      .canc_qrd_flip      (canc_qrd_flip),
+      .canc_wbank_sat     (canc_wbank_sat),
+      .canc_sfb_data      (canc_sfb_data),
+      .canc_sfb_side      (canc_sfb_side),
+      .canc_sfb_epoch     (canc_sfb_epoch)
+  );
+
+  // Reference state: weights by value, the active and shadow copy of every subband
+  aux_weight_t ref_active[N_USER][N_SUB];
+  aux_weight_t ref_shadow[N_USER][N_SUB];
+  bit ref_active_known[N_USER][N_SUB];
+  bit ref_shadow_known[N_USER][N_SUB];
+  bit ref_zero[N_USER][N_SUB];
+  bit ref_post_pend[N_USER];
+  logic [N_SUB-1:0] ref_post_mask[N_USER];
+  bit ref_zero_pend[N_USER];
+  logic [N_USER-1:0] ref_bypass;
+  logic [N_USER-1:0][N_AUX-1:0] ref_aux_sel;
+  expect_t expect_q[HIST];
+
+  // Bookkeeping
+  longint unsigned cycle;
+  longint unsigned mark_cycle;
+  int unsigned latency;
+  bit latency_known;
+  bit mark_sent;
+  bit flip_open[N_USER];
+  longint unsigned flip_due[N_USER];
+  int unsigned errors;
+  int unsigned compare_count;
+  int unsigned clip_count;
+  int unsigned plain_count;
+  int unsigned flip_count;
+  int unsigned split_count;
+  int unsigned zero_count;
+  int unsigned zero_win_count;
+  int unsigned bypass_count;
+  int unsigned partial_sel_count;
+  int unsigned cancel_count;
+
+  // Stimulus state shared with the scenario
+  logic [GEN_W-1:0] gen;
+  logic [TIME_W-1:0] next_tag;
+  logic frame_valid;
+  bit resync_req;
+  logic [TIME_W-1:0] resync_tag;
+  int unsigned data_mode;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= MAX_PRINT) begin
+      $display("[%s] ERROR cycle %0d: %s", NAME, cycle, message);
+    end
+  endfunction
+
+  // Subband carried on a lane in a slot: lane 0 holds 0 to 15 in bit-reversed slot order
+  function automatic int unsigned subband_of(input int unsigned slot, input int unsigned lane);
+    int unsigned reversed;
+    reversed   = {slot[0], slot[1], slot[2], slot[3]};
+    subband_of = lane * 16 + reversed;
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] draw_sample(input int unsigned mode);
+    case (mode)
+      0: draw_sample = SAMPLE_W'($urandom());
+      1: draw_sample = SAMPLE_W'(int'($urandom_range(2047)) - 1024);
+      2: begin
+        case ($urandom_range(
+            3
+        ))
+          0: draw_sample = 16'sh8000;
+          1: draw_sample = 16'sh7FFF;
+          2: draw_sample = 16'sh8001;
+          default: draw_sample = '0;
+        endcase
+      end
+      default: draw_sample = '0;
+    endcase
+  endfunction
+
+  // Draw canceller weights (Q4.12) in one of several ranges
+  function automatic aux_weight_t draw_weights();
+    int unsigned mode;
+    aux_weight_t w;
+    mode = $urandom_range(4);
+    for (int unsigned a = 0; a < N_AUX; a++) begin
+      case (mode)
+        0: begin
+          w[a].re = WEIGHT_W'($urandom());
+          w[a].im = WEIGHT_W'($urandom());
+        end
+        1: begin
+          w[a].re = WEIGHT_W'(int'($urandom_range(2047)) - 1024);
+          w[a].im = WEIGHT_W'(int'($urandom_range(2047)) - 1024);
+        end
+        2: begin
+          w[a].re = $urandom_range(1) ? 16'sh8000 : 16'sh7FFF;
+          w[a].im = $urandom_range(1) ? 16'sh8000 : 16'sh7FFF;
+        end
+        3: begin
+          // Unity on one auxiliary beam
+          w[a].re = (a == 0) ? 16'sh1000 : '0;
+          w[a].im = '0;
+        end
+        default: w[a] = '0;
+      endcase
+    end
+    draw_weights = w;
+  endfunction
+
+  function automatic logic signed [15:0] sat16(input longint value, inout logic clip);
+    if (value > 32767) begin
+      clip  = 1'b1;
+      sat16 = 16'sh7FFF;
+    end else if (value < -32768) begin
+      clip  = 1'b1;
+      sat16 = 16'sh8000;
+    end else begin
+      sat16 = 16'(value);
+    end
+  endfunction
+
+  // Expected output from the canceller formula
+  function automatic dln_cpx_t canc_out(input int unsigned u, input int unsigned l,
+                                        output logic clip);
+    int unsigned k;
+    longint acc_re;
+    longint acc_im;
+    dln_wgt_t v;
+    dln_cpx_t x;
+    k      = subband_of(comb_canc_side.slot, l);
+    acc_re = longint'(comb_canc_main[u][l].re) * 4096;
+    acc_im = longint'(comb_canc_main[u][l].im) * 4096;
+    if (!ref_zero[u][k] && !ref_bypass[u]) begin
+      if (!ref_active_known[u][k]) begin
+        fail($sformatf("testbench applies unknown weights of beam %0d subband %0d", u, k));
+      end
+      for (int unsigned a = 0; a < N_AUX; a++) begin
+        if (ref_aux_sel[u][a]) begin
+          v = ref_active[u][k][a];
+          x = comb_canc_aux[a][l];
+          acc_re -= longint'(v.re) * longint'(x.re) + longint'(v.im) * longint'(x.im);
+          acc_im -= longint'(v.re) * longint'(x.im) - longint'(v.im) * longint'(x.re);
+        end
+      end
+    end
+    clip = 1'b0;
+    canc_out.re = sat16((acc_re + 2048) >>> 12, clip);
+    canc_out.im = sat16((acc_im + 2048) >>> 12, clip);
+  endfunction
+
+  // Reference step for the input cycle that ends at this edge
+  task automatic reference_step();
+    expect_t ex;
+    logic clip;
+    aux_weight_t swap;
+    bit swap_known;
+    int unsigned partner;
+
+    // Requests from earlier cycles take effect as a frame starts
+    if (comb_canc_side.slot == 0) begin
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        if (ref_zero_pend[u]) begin
+          for (int unsigned k = 0; k < N_SUB; k++) begin
+            ref_zero[u][k] = 1'b1;
+          end
+          zero_count++;
+          if (ref_post_pend[u]) begin
+            zero_win_count++;
+          end
+        end else if (ref_post_pend[u]) begin
+          for (int unsigned k = 0; k < N_SUB; k++) begin
+            if (ref_post_mask[u][k]) begin
+              swap                   = ref_active[u][k];
+              swap_known             = ref_active_known[u][k];
+              ref_active[u][k]       = ref_shadow[u][k];
+              ref_active_known[u][k] = ref_shadow_known[u][k];
+              ref_shadow[u][k]       = swap;
+              ref_shadow_known[u][k] = swap_known;
+              ref_zero[u][k]         = 1'b0;
+              partner                = k ^ 16;
+              if (!ref_post_mask[u][partner]) begin
+                split_count++;
+              end
+            end
+          end
+          if (flip_open[u]) begin
+            fail($sformatf("beam %0d flips again before its last flip was reported", u));
+          end
+          flip_open[u] = 1'b1;
+          flip_due[u]  = cycle;
+          flip_count++;
+        end
+        ref_zero_pend[u] = 1'b0;
+        ref_post_pend[u] = 1'b0;
+      end
+      ref_bypass  = wbank_canc_bypass;
+      ref_aux_sel = wbank_canc_aux_sel;
+    end
+
+    // Expected output of this cycle
+    ex.side  = comb_canc_side;
+    ex.epoch = comb_canc_epoch;
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      for (int unsigned l = 0; l < N_LANE; l++) begin
+        ex.beam[u][l] = canc_out(u, l, clip);
+        ex.clip[u][l] = clip && comb_canc_side.valid;
+      end
+      if (comb_canc_side.valid && ref_bypass[u]) begin
+        bypass_count++;
+      end
+      if (comb_canc_side.valid && !ref_bypass[u] && ref_aux_sel[u] != '0 &&
+          ref_aux_sel[u] != '1) begin
+        partial_sel_count++;
+      end
+    end
+    expect_q[cycle%HIST] = ex;
+
+    // Requests of this cycle wait for a later frame start
+    if (qrd_canc_wr_en) begin
+      ref_shadow[qrd_canc_wr_beam][qrd_canc_wr_subband]       = qrd_canc_wr_weight;
+      ref_shadow_known[qrd_canc_wr_beam][qrd_canc_wr_subband] = 1'b1;
+    end
+    if (qrd_canc_post_en) begin
+      ref_post_pend[qrd_canc_post_beam] = 1'b1;
+      ref_post_mask[qrd_canc_post_beam] = qrd_canc_post_mask;
+    end
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      if (qrd_canc_zero[u]) begin
+        ref_zero_pend[u] = 1'b1;
+      end
+    end
+
+    if (!mark_sent && comb_canc_side.tag == MARK_TAG) begin
+      mark_sent  = 1'b1;
+      mark_cycle = cycle;
+    end
+  endtask
+
+  // Compare the outputs of the cycle that ends at this edge
+  task automatic compare_step();
+    expect_t ex;
+    if (!latency_known) begin
+      if (mark_sent && canc_sfb_side.tag == MARK_TAG) begin
+        latency       = int'(cycle - mark_cycle);
+        latency_known = 1'b1;
+        $display("[%s] latency %0d cycles", NAME, latency);
+        if (latency > MAX_LATENCY) begin
+          fail($sformatf("latency %0d exceeds %0d", latency, MAX_LATENCY));
+        end
+      end else if (mark_sent && cycle > mark_cycle + MAX_LATENCY + 4) begin
+        fail("first frame never reached the outputs");
+        mark_sent = 1'b0;
+      end
+      return;
+    end
+
+    ex = expect_q[(cycle-latency)%HIST];
+    compare_count++;
+    if (canc_sfb_side != ex.side) begin
+      fail($sformatf("side %p, expected %p", canc_sfb_side, ex.side));
+    end
+    if (canc_sfb_epoch != ex.epoch) begin
+      fail($sformatf("epochs %h, expected %h", canc_sfb_epoch, ex.epoch));
+    end
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      for (int unsigned l = 0; l < N_LANE; l++) begin
+        if (canc_sfb_data[u][l] !== ex.beam[u][l]) begin
+          fail($sformatf(
+               "beam %0d lane %0d tag %h slot %0d: %h, expected %h",
+               u,
+               l,
+               ex.side.tag,
+               ex.side.slot,
+               canc_sfb_data[u][l],
+               ex.beam[u][l]
+               ));
+        end
+        if (ex.clip[u][l]) begin
+          clip_count++;
+        end else if (ex.side.valid && ex.beam[u][l] != '0) begin
+          plain_count++;
+        end
+      end
+      if (canc_wbank_sat[u] !== |ex.clip[u]) begin
+        fail($sformatf(
+             "beam %0d saturation pulse %b, expected %b", u, canc_wbank_sat[u], |ex.clip[u]));
+      end
+    end
+  endtask
+
+  // Every applied post pulses its flip once, soon after the frame start
+  task automatic flip_step();
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      if (canc_qrd_flip[u]) begin
+        if (!flip_open[u]) begin
+          fail($sformatf("beam %0d flip pulse without an applied post", u));
+        end
+        flip_open[u] = 1'b0;
+      end else if (flip_open[u] && cycle > flip_due[u] + FLIP_WINDOW) begin
+        fail($sformatf("beam %0d flip not reported", u));
+        flip_open[u] = 1'b0;
+      end
+    end
+  endtask
+
+  // Drive the next input cycle
+  task automatic drive_step();
+    dln_side_t side;
+    side = comb_canc_side;
+    if (resync_req) begin
+      resync_req  = 1'b0;
+      side.slot   = '0;
+      side.tag    = resync_tag;
+      side.gen    = gen;
+      side.valid  = 1'b1;
+      frame_valid = 1'b1;
+    end else if (side.slot == SLOT_W'(N_SLOT - 1)) begin
+      side.slot  = '0;
+      side.tag   = next_tag;
+      side.gen   = gen;
+      side.valid = frame_valid;
+    end else begin
+      side.slot = side.slot + 1'b1;
+    end
+    if (side.slot == 0) begin
+      next_tag  = side.tag + TIME_W'(HOP);
+      data_mode = $urandom_range(9) < 5 ? 0 : $urandom_range(9) < 5 ? 1 : 2;
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        comb_canc_epoch[u] <= EPOCH_W'($urandom());
+      end
+    end
+    comb_canc_side <= side;
+    for (int unsigned l = 0; l < N_LANE; l++) begin
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        comb_canc_main[u][l].re <= draw_sample(data_mode);
+        comb_canc_main[u][l].im <= draw_sample(data_mode);
+      end
+      for (int unsigned a = 0; a < N_AUX; a++) begin
+        comb_canc_aux[a][l].re <= draw_sample(data_mode);
+        comb_canc_aux[a][l].im <= draw_sample(data_mode);
+      end
+    end
+    comb_canc_sat <= (N_BEAM * N_LANE)'($urandom());
+  endtask
+
+  // Hold the inputs while the design is in reset
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      reference_step();
+      compare_step();
+      flip_step();
+      cycle++;
+      drive_step();
+    end
+  end
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge clk_i);
+    @(negedge clk_i);
+  endtask
+
+  // Wait until a cycle whose input slot lies in a range
+  task automatic wait_slot(input int unsigned first, input int unsigned last);
+    while (comb_canc_side.slot < first || comb_canc_side.slot > last) begin
+      wait_cycles(1);
+    end
+  endtask
+
+  // Wait until a beam has no outstanding post
+  task automatic wait_post_done(input int unsigned u);
+    while (ref_post_pend[u]) begin
+      wait_cycles(1);
+    end
+  endtask
+
+  // Solver port: one request per cycle
+  task automatic write_shadow(input int unsigned u, input int unsigned k);
+    qrd_canc_wr_en      = 1'b1;
+    qrd_canc_wr_beam    = USER_W'(u);
+    qrd_canc_wr_subband = SUB_W'(k);
+    qrd_canc_wr_weight  = draw_weights();
+    wait_cycles(1);
+    qrd_canc_wr_en = 1'b0;
+  endtask
+
+  task automatic post(input int unsigned u, input logic [N_SUB-1:0] mask);
+    qrd_canc_post_en   = 1'b1;
+    qrd_canc_post_beam = USER_W'(u);
+    qrd_canc_post_mask = mask;
+    wait_cycles(1);
+    qrd_canc_post_en = 1'b0;
+  endtask
+
+  task automatic zero(input int unsigned u);
+    qrd_canc_zero[u] = 1'b1;
+    wait_cycles(1);
+    qrd_canc_zero = '0;
+  endtask
+
+  // Restrict a mask to subbands whose shadow holds known weights
+  function automatic logic [N_SUB-1:0] known_mask(input int unsigned u,
+                                                  input logic [N_SUB-1:0] mask);
+    for (int unsigned k = 0; k < N_SUB; k++) begin
+      known_mask[k] = mask[k] && ref_shadow_known[u][k];
+    end
+  endfunction
+
+  // Write some subbands and post a mask over them
+  task automatic write_and_post(input int unsigned u, input logic [N_SUB-1:0] write_mask,
+                                input logic [N_SUB-1:0] post_mask);
+    wait_post_done(u);
+    for (int unsigned k = 0; k < N_SUB; k++) begin
+      if (write_mask[k]) begin
+        write_shadow(u, k);
+      end
+    end
+    post(u, known_mask(u, post_mask));
+  endtask
+
+  // Scenario
+  initial begin
+    op_e op;
+    int unsigned user;
+    int unsigned held;
+    logic [N_SUB-1:0] mask;
+
+    done_o              = 1'b0;
+    errors              = 0;
+    cycle               = 0;
+    latency_known       = 1'b0;
+    mark_sent           = 1'b0;
+    compare_count       = 0;
+    clip_count          = 0;
+    plain_count         = 0;
+    flip_count          = 0;
+    split_count         = 0;
+    zero_count          = 0;
+    zero_win_count      = 0;
+    bypass_count        = 0;
+    partial_sel_count   = 0;
+    gen                 = '0;
+    frame_valid         = 1'b0;
+    resync_req          = 1'b0;
+    data_mode           = 0;
+    next_tag            = MARK_TAG;
+    comb_canc_main      = '0;
+    comb_canc_aux       = '0;
+    comb_canc_sat       = '0;
+    comb_canc_epoch     = '0;
+    wbank_canc_bypass   = '0;
+    wbank_canc_aux_sel  = '1;
+    qrd_canc_wr_en      = 1'b0;
+    qrd_canc_wr_beam    = '0;
+    qrd_canc_wr_subband = '0;
+    qrd_canc_wr_weight  = '0;
+    qrd_canc_post_en    = 1'b0;
+    qrd_canc_post_beam  = '0;
+    qrd_canc_post_mask  = '0;
+    qrd_canc_zero       = '0;
+    reset_reference();
+
+    rst_n = 1'b0;
+    comb_canc_side = '{
+        valid: 1'b0,
+        gen: '0,
+        tag: MARK_TAG - TIME_W'(HOP),
+        slot: SLOT_W'(N_SLOT - 1)
+    };
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2 * N_SLOT);
+    gen        = gen + 1'b1;
+    resync_tag = 64'h0000_0200_0000_0000;
+    resync_req = 1'b1;
+    $display("[%s] first release, every subband zeroed", NAME);
+    wait_cycles(2 * N_SLOT);
+
+    // Full solution for every beam
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      $display("[%s] write and post every subband of beam %0d", NAME, u);
+      write_and_post(u, '1, '1);
+    end
+    wait_cycles(2 * N_SLOT);
+
+    // One lane of a slot held, the other flips
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      held = $urandom_range(N_SUB - 1);
+      $display("[%s] beam %0d: post holds subband %0d, flips subband %0d", NAME, u, held,
+               held ^ 16);
+      mask = '1;
+      mask[held] = 1'b0;
+      write_and_post(u, '1, mask);
+    end
+    wait_cycles(2 * N_SLOT);
+
+    // Zero request alone
+    user = $urandom_range(N_USER - 1);
+    $display("[%s] zero beam %0d", NAME, user);
+    zero(user);
+    wait_cycles(2 * N_SLOT);
+
+    // Zero and post meeting at one frame start: the zero wins
+    user = $urandom_range(N_USER - 1);
+    $display("[%s] zero and post of beam %0d at one frame start", NAME, user);
+    wait_post_done(user);
+    for (int unsigned k = 0; k < N_SUB; k++) begin
+      write_shadow(user, k);
+    end
+    wait_slot(1, 8);
+    post(user, '1);
+    zero(user);
+    wait_cycles(2 * N_SLOT);
+    write_and_post(user, '0, '1);
+    wait_cycles(2 * N_SLOT);
+
+    // Bypass and auxiliary selection
+    $display("[%s] bypass every beam", NAME);
+    wbank_canc_bypass = '1;
+    wait_cycles(2 * N_SLOT);
+    wbank_canc_bypass = '0;
+    $display("[%s] partial auxiliary selection", NAME);
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      wbank_canc_aux_sel[u] = N_AUX'(32'h5 << u);
+    end
+    wait_cycles(2 * N_SLOT);
+    wbank_canc_aux_sel = '1;
+
+    // Random solver traffic
+    $display("[%s] %0d rounds of random requests", NAME, ROUNDS);
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
+      op   = op_e'($urandom_range(OP_COUNT - 1));
+      user = $urandom_range(N_USER - 1);
+      case (op)
+        OP_WRITE_POST: begin
+          mask = N_SUB'($urandom());
+          write_and_post(user, mask, $urandom_range(3) == 0 ? N_SUB'($urandom()) : mask);
+        end
+        OP_HELD: begin
+          held = $urandom_range(N_SUB - 1);
+          mask = '0;
+          mask[held] = 1'b1;
+          mask[held^16] = 1'b1;
+          mask = mask | N_SUB'($urandom());
+          write_and_post(user, mask, mask & ~(N_SUB'(1) << held));
+        end
+        OP_ZERO:   zero(user);
+        OP_ZERO_AND_POST: begin
+          wait_post_done(user);
+          mask = N_SUB'($urandom());
+          for (int unsigned k = 0; k < N_SUB; k++) begin
+            if (mask[k]) begin
+              write_shadow(user, k);
+            end
+          end
+          wait_slot(1, 6);
+          post(user, known_mask(user, mask));
+          wait_cycles($urandom_range(6));
+          zero(user);
+        end
+        OP_BYPASS: wbank_canc_bypass = N_USER'($urandom()) & N_USER'($urandom());
+        OP_AUX_SEL: begin
+          for (int unsigned u = 0; u < N_USER; u++) begin
+            wbank_canc_aux_sel[u] = ($urandom_range(2) == 0) ? '1 : N_AUX'($urandom());
+          end
+        end
+        default: begin
+          frame_valid = 1'b0;
+          wait_cycles($urandom_range(N_SLOT, 3 * N_SLOT));
+          gen        = gen + 1'b1;
+          resync_tag = next_tag + TIME_W'(HOP * $urandom_range(4));
+          resync_req = 1'b1;
+        end
+      endcase
+      wait_cycles($urandom_range(N_SLOT));
+      if (round % 50 == 49) begin
+        $display("[%s] round %0d: %0d flips, %0d zero requests, %0d errors", NAME, round + 1,
+                 flip_count, zero_count, errors);
+      end
+    end
+
+    // Reset in mid-traffic: every subband zeroed, no post left
+    $display("[%s] reset in mid-traffic", NAME);
+    wait_post_done(0);
+    wbank_canc_bypass = '0;
+    rst_n = 1'b0;
+    wait_cycles(3);
+    if (canc_qrd_flip != '0 || canc_wbank_sat != '0) begin
+      fail("flip or saturation pulse during reset");
+    end
+    reset_reference();
+    next_tag = MARK_TAG;
+    rst_n    = 1'b1;
+    wait_cycles(2 * N_SLOT);
+    $display("[%s] write and post beam 0 after reset", NAME);
+    write_and_post(0, '1, '1);
+    wait_cycles(3 * N_SLOT);
+
+    // Require every case to have happened
+    if (clip_count == 0 || plain_count == 0 || flip_count == 0 || split_count == 0 ||
+        zero_win_count == 0 || bypass_count == 0 || partial_sel_count == 0) begin
+      fail($sformatf(
+           "missing case: %0d clipped, %0d unclipped, %0d flips, %0d split lanes",
+           clip_count,
+           plain_count,
+           flip_count,
+           split_count
+           ));
+      fail($sformatf(
+           "missing case: %0d zero wins, %0d bypass, %0d partial selection",
+           zero_win_count,
+           bypass_count,
+           partial_sel_count
+           ));
+    end
+    if (!latency_known || compare_count < 1000) begin
+      fail($sformatf("only %0d cycles compared", compare_count));
+    end
+    $display("[%s] %0d cycles compared, %0d clipped samples, %0d flips, %0d split lanes", NAME,
+             compare_count, clip_count, flip_count, split_count);
+    $display("[%s] %0d zero requests, %0d zero wins, %0d errors", NAME, zero_count, zero_win_count,
+             errors);
+    errors_o = errors;
+    done_o   = 1'b1;
+  end
+
+  // Reset values: every subband zeroed, weights unknown, nothing pending
+  task automatic reset_reference();
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      for (int unsigned k = 0; k < N_SUB; k++) begin
+        ref_zero[u][k]         = 1'b1;
+        ref_active_known[u][k] = 1'b0;
+        ref_shadow_known[u][k] = 1'b0;
+      end
+      ref_post_pend[u] = 1'b0;
+      ref_zero_pend[u] = 1'b0;
+      flip_open[u]     = 1'b0;
+    end
+    ref_bypass    = '1;
+    ref_aux_sel   = '0;
+    latency_known = 1'b0;
+    mark_sent     = 1'b0;
+  endtask
+
+endmodule
