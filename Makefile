@@ -16,7 +16,7 @@ VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS   := $(sort $(basename $(notdir $(wildcard dv/top/tests/*.cfg))))
 
-.PHONY: all lint elab test unit top tb-large tb-small proto clean $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all lint elab test unit top proto clean FORCE
 
 CFG         ?= large
 TEST        ?= smoke
@@ -31,10 +31,9 @@ proto:
 # Verilator -Wall and slang on each shipped build
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/dln_lint.vlt -f $(RTL_LARGE) --top-module dln_top
-	$(VERILATOR) --lint-only -Wall rtl/dln_lint.vlt -f $(RTL_SMALL) --top-module dln_top \
-	  -GN_ELEM=8 -GN_USER=2 -GN_AUX=4
-	slang -f $(RTL_LARGE) --top dln_top -Weverything
-	slang -f $(RTL_SMALL) --top dln_top -Weverything -G N_ELEM=8 -G N_USER=2 -G N_AUX=4
+	$(VERILATOR) --lint-only -Wall rtl/dln_lint.vlt -f $(RTL_SMALL) --top-module dln_top
+	slang -f $(RTL_LARGE) --top dln_top -Werror
+	slang -f $(RTL_SMALL) --top dln_top -Werror
 
 # Yosys reads the whole design and checks its structure
 elab:
@@ -43,7 +42,7 @@ elab:
 	bash syn/elab.sh $(RTL_SMALL) small $(BUILD)/elab
 
 # Unit testbench: dv/unit/<name>/files.f, optional prep.py before and check.py after the run
-unit-%:
+unit-%: FORCE
 	@echo "=== unit $*"
 	@mkdir -p $(BUILD)/unit-$*
 	@if [ -f dv/unit/$*/prep.py ]; then $(PYTHON) dv/unit/$*/prep.py $(BUILD)/unit-$*; fi
@@ -57,7 +56,7 @@ unit-%:
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
 # Top-level testbench for one build
-tb-%:
+tb-%: FORCE
 	@echo "=== build tb_top ($*)"
 	@mkdir -p $(BUILD)/top-$*
 	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_top -f rtl/dln_$*.f -f dv/top/files.f \
@@ -79,3 +78,5 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+FORCE:

@@ -1,7 +1,13 @@
 `verilator_config
 
-// Shared constants: every unit imports the package and uses only part of it
-lint_off -rule UNUSEDPARAM -file "*/dln_pkg.sv"
+// Shared constants: every unit imports the packages and uses only part of them
+lint_off -rule UNUSEDPARAM -file "*/dln_*pkg.sv"
+
+// Slot of a subband: the slot depends on the low four bits only, the lane on the top bit
+lint_off -rule UNUSEDSIGNAL -file "*/dln_pkg.sv" -match "*subband*"
+
+// Reset synchronizer: the last stage drives the asynchronous resets, the chain itself is data
+lint_off -rule SYNCASYNCNET -file "*/dln_rst_sync.sv"
 
 // Solver flip strobe: read by the solver, which is not yet instantiated in the top level
 lint_off -rule UNUSEDSIGNAL -file "*/dln_top.sv" -match "*canc_qrd_flip*"

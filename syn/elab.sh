@@ -26,8 +26,8 @@ if ! TMPDIR=/tmp yosys -q -l "$log" -p "
   exit 1
 fi
 
-# Flag undriven nets: the frontend ties them to x, and the RTL assigns no x constants
-undriven=$(grep -E "^\s*connect .*[0-9]+'[01xz]*x" "$netlist" || true)
+# Flag undriven nets: the frontend ties each one to x in a module-level connection
+undriven=$(grep -E "^  connect .*[0-9]+'[01xz]*x" "$netlist" || true)
 if [ -n "$undriven" ]; then
   echo "elab: $name build FAILED, undriven nets:"
   echo "$undriven" | head -40
