@@ -1,0 +1,3 @@
+dv/unit/afb/dln_afb_chk.sv
+dv/unit/afb/dln_afb_bind.sv
+dv/unit/afb/tb_dln_afb.sv

@@ -1,0 +1,218 @@
+// Analysis filter bank unit testbench
+
+module tb_dln_afb;
+  import dln_pkg::*;
+  import dln_afb_pkg::*;
+
+  localparam int unsigned N_ELEM = 32;
+
+  // Bounds against the float model: error power of the wideband elements at
+  // least 70 dB under their subband power, and every part within 3 LSB
+  localparam real MIN_SNR_DB = 70.0;
+  localparam real MAX_ABS_ERR = 3.0;
+  localparam int WIDEBAND = 0;
+
+  logic clk;
+  logic rst_n;
+  dln_cpx_t [N_ELEM-1:0] ingress_afb_data;
+  dln_side_t ingress_afb_side;
+  dln_cpx_t [N_ELEM-1:0][N_LANE-1:0] afb_comb_data;
+  dln_side_t afb_comb_side;
+
+  dln_afb #(
+      .N_ELEM(N_ELEM)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .ingress_afb_data(ingress_afb_data),
+      .ingress_afb_side(ingress_afb_side),
+      .afb_comb_data   (afb_comb_data),
+      .afb_comb_side   (afb_comb_side)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int roles[N_ELEM];
+  int expect_fd;
+  int frames_expected;
+  int tags_read;
+  int frames_checked;
+  int frames_skipped;
+  int samples_checked;
+  int failures;
+  logic [TIME_W-1:0] next_tag;
+  logic checking;
+  real signal_power;
+  real error_power;
+  real worst_error;
+
+  // Read the next expected frame tag. All ones is off the frame grid and never matches.
+  task automatic read_next_tag();
+    if (tags_read < frames_expected) begin
+      void'($fscanf(expect_fd, "%h\n", next_tag));
+      tags_read++;
+    end else begin
+      next_tag = '1;
+    end
+  endtask
+
+  // Compare one part against the model
+  task automatic compare(input int elem, input string part, input int unsigned subband,
+                         input logic signed [SAMPLE_W-1:0] got, input real want);
+    real clipped;
+    real error;
+    clipped = want > 32767.0 ? 32767.0 : (want < -32768.0 ? -32768.0 : want);
+    error   = real'(got) - clipped;
+    if (roles[elem] == WIDEBAND) begin
+      signal_power += want * want;
+      error_power += error * error;
+    end
+    if ((error > worst_error) || (-error > worst_error)) begin
+      worst_error = error > 0.0 ? error : -error;
+    end
+    if ((error > MAX_ABS_ERR) || (error < -MAX_ABS_ERR)) begin
+      failures++;
+      if (failures <= 10) begin
+        $display("ERROR: tag %h element %0d subband %0d %s got %0d want %.2f", afb_comb_side.tag,
+                 elem, subband, part, got, want);
+      end
+    end
+  endtask
+
+  // Check every subband of valid frames that the model covers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      checking = 1'b0;
+    end else if (afb_comb_side.valid) begin
+      if (afb_comb_side.slot == '0) begin
+        checking = (afb_comb_side.tag == next_tag);
+        if (!checking) begin
+          frames_skipped++;
+        end
+      end
+      if (checking) begin
+        for (int lane = 0; lane < N_LANE; lane++) begin
+          for (int elem = 0; elem < N_ELEM; elem++) begin
+            real want_re;
+            real want_im;
+            void'($fscanf(expect_fd, "%f %f\n", want_re, want_im));
+            compare(elem, "re", dln_subband(afb_comb_side.slot, lane[LANE_W-1:0]),
+                    afb_comb_data[elem][lane].re, want_re);
+            compare(elem, "im", dln_subband(afb_comb_side.slot, lane[LANE_W-1:0]),
+                    afb_comb_data[elem][lane].im, want_im);
+            samples_checked++;
+          end
+        end
+        if (afb_comb_side.slot == SLOT_W'(HOP - 1)) begin
+          frames_checked++;
+          checking = 1'b0;
+          if (frames_checked % 10 == 0) begin
+            $display("progress: %0d of %0d frames checked, tag %h", frames_checked,
+                     frames_expected, afb_comb_side.tag);
+          end
+          read_next_tag();
+        end
+      end
+    end
+  end
+
+  // Drive the stimulus, one cycle per line
+  initial begin
+    int stim_fd;
+    int roles_fd;
+    int cycles;
+    int reset;
+    int valid;
+    int gen;
+    logic [TIME_W-1:0] tag;
+    int slot;
+    logic [31:0] word;
+
+    frames_checked = 0;
+    tags_read = 0;
+    frames_skipped = 0;
+    samples_checked = 0;
+    failures = 0;
+    signal_power = 0.0;
+    error_power = 0.0;
+    worst_error = 0.0;
+    checking = 1'b0;
+
+    roles_fd = $fopen("afb_roles.txt", "r");
+    stim_fd = $fopen("afb_stim.txt", "r");
+    expect_fd = $fopen("afb_expect.txt", "r");
+    if ((roles_fd == 0) || (stim_fd == 0) || (expect_fd == 0)) begin
+      $display("TEST FAILED: stimulus files missing, run prep.py first");
+      $fatal(1);
+    end
+    for (int elem = 0; elem < N_ELEM; elem++) begin
+      void'($fscanf(roles_fd, "%d", roles[elem]));
+    end
+    void'($fscanf(stim_fd, "%d\n", cycles));
+    void'($fscanf(expect_fd, "%d\n", frames_expected));
+    read_next_tag();
+    $display("progress: %0d stimulus cycles, %0d frames to check", cycles, frames_expected);
+
+    // Hold reset for four cycles
+    rst_n = 1'b0;
+    ingress_afb_side = '0;
+    ingress_afb_data = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      void'($fscanf(stim_fd, "%d %d %d %h %d", reset, valid, gen, tag, slot));
+      for (int elem = 0; elem < N_ELEM; elem++) begin
+        void'($fscanf(stim_fd, " %h", word));
+        ingress_afb_data[elem] <= word;
+      end
+      ingress_afb_side.valid <= valid[0];
+      ingress_afb_side.gen   <= gen[GEN_W-1:0];
+      ingress_afb_side.tag   <= tag;
+      ingress_afb_side.slot  <= slot[SLOT_W-1:0];
+      if (reset != 0) begin
+        if (rst_n) begin
+          $display("progress: reset in mid-traffic at cycle %0d", cycle);
+        end
+        rst_n <= 1'b0;
+      end else begin
+        rst_n <= 1'b1;
+      end
+      @(posedge clk);
+    end
+
+    // Let the pipeline drain behind invalid frames
+    for (int cycle = 0; cycle < AFB_LATENCY + 4; cycle++) begin
+      ingress_afb_side.valid <= 1'b0;
+      ingress_afb_side.slot  <= ingress_afb_side.slot + 1'b1;
+      if (ingress_afb_side.slot == SLOT_W'(HOP - 1)) begin
+        ingress_afb_side.tag <= ingress_afb_side.tag + TIME_W'(HOP);
+      end
+      @(posedge clk);
+    end
+
+    $display("result: %0d frames checked, %0d valid frames without a full window skipped",
+             frames_checked, frames_skipped);
+    $display("result: %0d samples, worst part error %.3f LSB (limit %.1f)", samples_checked,
+             worst_error, MAX_ABS_ERR);
+    $display("result: wideband error %.1f dB below signal (limit %.1f dB)", 10.0 * $log10
+             (signal_power / error_power), MIN_SNR_DB);
+    if ((frames_checked != frames_expected) || (samples_checked == 0)) begin
+      $display("ERROR: %0d of %0d expected frames seen", frames_checked, frames_expected);
+      failures++;
+    end
+    if (10.0 * $log10(signal_power / error_power) < MIN_SNR_DB) begin
+      $display("ERROR: wideband error power above the bound");
+      failures++;
+    end
+    if (failures == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", failures);
+      $fatal(1);
+    end
+  end
+
+endmodule
