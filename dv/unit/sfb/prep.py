@@ -1,0 +1,364 @@
+#!/usr/bin/env python3
+# Stimulus and expected values for the synthesis bank testbench
+
+import re
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+
+# Filter bank constants (interface specification, Filter bank constants)
+G_A = 1.0
+G_S = 16.0 / G_A
+
+N_USER = 4
+HOP = 16
+N_SUB = 32
+TAPS = 256
+FULL_SCALE = 32768.0
+W = np.exp(2j * np.pi / N_SUB)
+
+# Sink modes: always ready, ready 7 cycles in 8, stalled, ready every other cycle
+READY, RANDOM, STALL, HALF = 0, 1, 2, 3
+
+
+def parse_int(text):
+    text = text.strip().replace("_", "")
+    sign = -1 if text.startswith("-") else 1
+    text = text.lstrip("+-")
+    if "'" in text:
+        base_char = text.split("'")[1].lstrip("sS")[0].lower()
+        digits = text.split("'")[1].lstrip("sS")[1:]
+        return sign * int(digits, {"d": 10, "h": 16, "b": 2, "o": 8}[base_char])
+    return sign * int(text)
+
+
+def load_proto():
+    path = ROOT / "rtl" / "dln_proto_pkg.sv"
+    text = re.sub(r"//[^\n]*", "", path.read_text())
+    frac = int(re.search(r"PROTO_FRAC\s*=\s*(\d+)", text).group(1))
+    body = text[text.index("PROTO_COEF"):]
+    body = body[body.index("'{") + 2:body.index("}")]
+    coef = np.array([parse_int(v) for v in body.split(",") if v.strip()], dtype=float)
+    assert len(coef) == TAPS, f"prototype has {len(coef)} taps"
+    print(f"prep: prototype from {path.name}, {TAPS} taps, PROTO_FRAC {frac}, "
+          f"sum {coef.sum() / 2**frac:.6f}")
+    return coef / 2**frac
+
+
+def bitrev4(value):
+    return int(f"{value:04b}"[::-1], 2)
+
+
+class Scenario:
+    """Frame sequence in arrival order, as the canceller would deliver it."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.frames = []
+        self.gen = 0
+        self.tag = 0
+        self.mode_at = {}
+        self.reset = None
+        self.epoch = [0] * N_USER
+        self.epoch_at = {}
+
+    def add(self, length, valid, samples=None):
+        if samples is None:
+            samples = np.zeros((N_USER, length), dtype=complex)
+        self.frames.append(dict(length=length, valid=valid, gen=self.gen, tag=self.tag,
+                                samples=samples, timeline=None))
+        self.tag += HOP
+
+    def invalid(self, count):
+        for _ in range(count):
+            self.add(HOP, False)
+
+    def cut(self, length):
+        self.add(length, False)
+
+    def timeline(self, count, tag, signals, cut=None):
+        self.gen = (self.gen + 1) % 16
+        self.tag = tag
+        first = len(self.frames)
+        for i in range(count):
+            length = cut[1] if cut and cut[0] == i else HOP
+            self.add(length, True, signals[:, i * HOP:i * HOP + length])
+        return first
+
+    def mode(self, frame, mode):
+        self.mode_at[frame] = mode
+
+    def set_epoch(self, frame, beam, epoch):
+        self.epoch_at.setdefault(frame, {})[beam] = epoch
+
+
+def make_signals(rng, count):
+    n = count * HOP
+    t = np.arange(n)
+    sigma = FULL_SCALE * 10 ** (-12 / 20)
+    x = np.zeros((N_USER, n), dtype=complex)
+    # Beams 0 and 2: wideband noise at -12 dBFS per part
+    for beam in (0, 2):
+        x[beam] = sigma * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+    # Beam 1: three tones, one at a subband centre
+    for freq, amp in ((3.0 / 32, 0.25), (-7.37 / 32, 0.2), (12.81 / 32, 0.2)):
+        x[1] += amp * FULL_SCALE * np.exp(2j * np.pi * freq * t + 1j * rng.uniform(0, 2 * np.pi))
+    # Beam 3: a tone on a subband edge over low noise
+    x[3] = 0.5 * FULL_SCALE * np.exp(2j * np.pi * (5.5 / 32) * t)
+    x[3] += sigma * 0.01 * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+    return x
+
+
+def build(rng):
+    sc = Scenario(rng)
+    tl_len = (400, 300, 120, 80)
+    signals = [make_signals(rng, n) for n in tl_len]
+
+    # Before the first release: invalid frames and a cut-short frame
+    sc.invalid(3)
+    sc.cut(7)
+
+    # Timeline 1: its tags cross 2^32, modem ready, then random stalls and a long stall
+    first = sc.timeline(tl_len[0], (1 << 32) - 150 * HOP, signals[0])
+    sc.mode(0, READY)
+    sc.mode(first + 180, RANDOM)
+    sc.mode(first + 260, HALF)
+    sc.mode(first + 290, STALL)
+    sc.mode(first + 322, READY)
+    for beam in range(N_USER):
+        sc.set_epoch(first + 60 + 12 * beam, beam, 1 + beam)
+        sc.set_epoch(first + 250, beam, 20 + beam)
+    timelines = [(first, signals[0])]
+
+    # Re-sync with a long realignment: every old block completes
+    sc.invalid(20)
+    sc.cut(5)
+    first = sc.timeline(tl_len[1], 0x0123_4567_89AB_0000, signals[1])
+    sc.mode(first + 100, RANDOM)
+    sc.mode(first + 150, STALL)
+    for beam in range(N_USER):
+        sc.set_epoch(first + 40 + beam, beam, 40 + beam)
+    timelines.append((first, signals[1]))
+    reset_frame = first + 156
+    sc.mode(reset_frame + 1, READY)
+
+    # Re-sync with a short realignment: the last old blocks are dropped
+    sc.invalid(5)
+    sc.cut(3)
+    first = sc.timeline(tl_len[2], 0x0000_0000_0010_0000, signals[2])
+    sc.mode(first + 60, RANDOM)
+    for beam in range(N_USER):
+        sc.set_epoch(first + 30, beam, 77)
+    timelines.append((first, signals[2]))
+
+    # Re-sync whose cut-short frame is the 15th frame after the last valid one, then a
+    # valid frame cut short, which the ingress never sends, to show that it breaks the timeline
+    sc.invalid(14)
+    sc.cut(10)
+    first = sc.timeline(tl_len[3], 0x7FFF_FFFF_FFFF_0000, signals[3], cut=(40, 9))
+    sc.mode(first, READY)
+    timelines.append((first, signals[3]))
+
+    # Drain
+    sc.invalid(20)
+
+    # Per-cycle stream
+    cycles = []
+    mode = READY
+    epoch = [0] * N_USER
+    for index, frame in enumerate(sc.frames):
+        mode = sc.mode_at.get(index, mode)
+        for beam, value in sc.epoch_at.get(index, {}).items():
+            epoch[beam] = value
+        frame["epoch"] = list(epoch)
+        frame["start"] = len(cycles)
+        for slot in range(frame["length"]):
+            cycles.append(dict(frame=index, slot=slot, mode=mode, rst=False))
+
+    # Reset in mid-traffic at slot 10, released on the first cycle of the next frame
+    start = sc.frames[reset_frame]["start"]
+    for cycle in range(start + 10, sc.frames[reset_frame + 1]["start"]):
+        cycles[cycle]["rst"] = True
+    reset_cycles = (start + 10, sc.frames[reset_frame + 1]["start"])
+
+    for number, (first, _) in enumerate(timelines):
+        for i in range(tl_len[number]):
+            sc.frames[first + i]["timeline"] = number
+            sc.frames[first + i]["offset"] = i * HOP
+    return sc, cycles, timelines, reset_cycles
+
+
+def analysis(sc, h):
+    """Subband samples from the float analysis formula, on the stream in arrival order."""
+    stream = np.concatenate([f["samples"] for f in sc.frames], axis=1)
+    stream = np.concatenate([np.zeros((N_USER, TAPS), dtype=complex), stream], axis=1)
+    k = np.arange(N_SUB)[:, None]
+    n = np.arange(TAPS)[None, :]
+    kernel = h[None, :] * W ** (k * n)
+    position = TAPS
+    for frame in sc.frames:
+        end = position + HOP - 1
+        window = stream[:, end - np.arange(TAPS)]
+        t_m = frame["tag"] + HOP - 1
+        rot = W ** (-(np.arange(N_SUB) * (t_m % N_SUB)))
+        x = G_A * rot[None, :] * (window @ kernel.T)
+        y = np.round(x.real).clip(-32768, 32767) + 1j * np.round(x.imag).clip(-32768, 32767)
+        frame["subbands"] = y
+        position += frame["length"]
+
+
+def classify(sc, cycles):
+    """Delivery decisions: one history entry per frame end, block frame in the middle."""
+    blank = dict(complete=False, valid=False, gen=0, frame=None, epoch=[0] * N_USER)
+    hist = [blank] * 31
+    frame_open = False
+    decisions = []
+    pending = None
+    for number, cycle in enumerate(cycles):
+        if cycle["rst"]:
+            hist = [blank] * 31
+            frame_open = False
+            pending = None
+            continue
+        if pending is not None:
+            decisions.append((number, pending))
+            pending = None
+        frame = sc.frames[cycle["frame"]]
+        slot = cycle["slot"]
+        if slot == HOP - 1 or (slot == 0 and frame_open):
+            entry = dict(complete=(slot == HOP - 1 and frame_open), valid=frame["valid"],
+                         gen=frame["gen"], frame=cycle["frame"], epoch=frame["epoch"])
+            hist = [entry] + hist[:-1]
+            pending = list(hist)
+        if slot == 0:
+            frame_open = True
+        elif slot == HOP - 1:
+            frame_open = False
+
+    blocks = []
+    for decide_cycle, window in decisions:
+        block = window[15]
+        if not (block["valid"] and block["complete"]):
+            continue
+        def same(entry):
+            return entry["complete"] and entry["gen"] == block["gen"]
+        if not all(same(e) for e in window[16:]):
+            cls = 1
+        elif not all(same(e) for e in window[:15]):
+            cls = 2
+        else:
+            cls = 3
+        frames = [e["frame"] for e in window[:16]]
+        epochs = [block["epoch"][b] for b in range(N_USER)]
+        trans = [int(any(e["epoch"][b] != block["epoch"][b] for e in window[:15]))
+                 for b in range(N_USER)]
+        blocks.append(dict(cls=cls, frame=block["frame"], frames=frames, decide=decide_cycle,
+                           epoch=epochs, trans=trans))
+    return blocks
+
+
+def synthesis(sc, block, h):
+    """Float synthesis formula for the 16 samples of one block."""
+    tag = sc.frames[block["frame"]]["tag"]
+    tau = tag + np.arange(HOP)
+    y = np.zeros((N_USER, HOP), dtype=complex)
+    for index in block["frames"]:
+        frame = sc.frames[index]
+        t_m = frame["tag"] + HOP - 1
+        taps = tau + TAPS - 1 - t_m
+        assert np.all((taps >= 0) & (taps < TAPS))
+        mod = W ** (np.arange(N_SUB)[:, None] * (tau[None, :] % N_SUB))
+        y += h[taps][None, :] * (frame["subbands"] @ mod)
+    return G_S * y
+
+
+def main():
+    out = Path(sys.argv[1])
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(2024)
+    h = load_proto()
+    sc, cycles, timelines, reset_cycles = build(rng)
+    print(f"prep: {len(sc.frames)} frames, {len(cycles)} cycles, reset at cycles {reset_cycles}")
+    analysis(sc, h)
+    blocks = classify(sc, cycles)
+
+    # Stimulus, one line per cycle
+    with open(out / "stim.hex", "w") as f:
+        for cycle in cycles:
+            frame = sc.frames[cycle["frame"]]
+            slot = cycle["slot"]
+            word = int(cycle["rst"])
+            word = (word << 2) | cycle["mode"]
+            word = (word << 1) | int(frame["valid"])
+            word = (word << 4) | frame["gen"]
+            word = (word << 64) | frame["tag"]
+            word = (word << 4) | slot
+            for beam in reversed(range(N_USER)):
+                word = (word << 8) | frame["epoch"][beam]
+            for beam in reversed(range(N_USER)):
+                for lane in (1, 0):
+                    value = frame["subbands"][beam, lane * 16 + bitrev4(slot)]
+                    word = (word << 16) | (int(value.imag) & 0xFFFF)
+                    word = (word << 16) | (int(value.real) & 0xFFFF)
+            f.write(f"{word:091x}\n")
+
+    # First cycle of the run of ready cycles that holds each cycle
+    ready_run = np.zeros(len(cycles) + 64, dtype=int)
+    run = 0
+    for number in range(len(ready_run)):
+        ready = number >= len(cycles) or (cycles[number]["mode"] == READY and not cycles[number]["rst"])
+        if not ready:
+            run = number + 1
+        ready_run[number] = run
+
+    # Countable blocks in decision order, with their index among countable blocks
+    countable = 0
+    expect = {b: [] for b in range(N_USER)}
+    with open(out / "blocks.txt", "w") as f:
+        for block in blocks:
+            if block["cls"] < 2:
+                continue
+            frame = sc.frames[block["frame"]]
+            newest = sc.frames[block["frames"][0]]
+            segment = 2 * frame["gen"] + int(block["decide"] >= reset_cycles[0])
+            seg_start = sc.frames[timelines[frame["timeline"]][0]]["start"]
+            if block["decide"] >= reset_cycles[0]:
+                seg_start = max(seg_start, reset_cycles[1])
+            latency_ok = int(ready_run[newest["start"] + 48] <= seg_start)
+            fields = [f"{frame['tag']:016x}", block["cls"], segment, countable, block["decide"],
+                      newest["start"], latency_ok]
+            for beam in range(N_USER):
+                fields += [block["epoch"][beam], block["trans"][beam]]
+            f.write(" ".join(str(v) for v in fields) + "\n")
+            countable += 1
+            if block["cls"] == 3:
+                y = synthesis(sc, block, h)
+                first, signal = timelines[frame["timeline"]]
+                x = signal[:, frame["offset"]:frame["offset"] + HOP]
+                for beam in range(N_USER):
+                    expect[beam].append((frame["tag"], y[beam], x[beam]))
+
+    # Expected samples for the data check
+    arrays = {}
+    for beam in range(N_USER):
+        arrays[f"tag{beam}"] = np.array([e[0] for e in expect[beam]], dtype=np.uint64)
+        arrays[f"model{beam}"] = np.array([e[1] for e in expect[beam]])
+        arrays[f"input{beam}"] = np.array([e[2] for e in expect[beam]])
+    np.savez(out / "expect.npz", **arrays)
+
+    stall = [c for c, cycle in enumerate(cycles) if cycle["mode"] == STALL]
+    first_random = next(c for c, cycle in enumerate(cycles) if cycle["mode"] != READY)
+    with open(out / "params.txt", "w") as f:
+        f.write(f"{len(cycles)} {countable} {reset_cycles[0]} {reset_cycles[1]} "
+                f"{stall[0]} {first_random}\n")
+    counts = np.bincount([b["cls"] for b in blocks], minlength=4)
+    print(f"prep: blocks starting a timeline {counts[1]}, ending {counts[2]}, "
+          f"deliverable {counts[3]}")
+    print(f"prep: wrote stim.hex, blocks.txt, expect.npz and params.txt to {out}")
+
+
+if __name__ == "__main__":
+    main()
