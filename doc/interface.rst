@@ -433,6 +433,12 @@ checks it once, when the write address is accepted, in this order:
    * - A beat with a ``WSTRB`` that is not all ones
      - SLVERR
 
+A burst's target is decoded from ``AWADDR``. A burst that crosses a 4 KiB boundary gets
+DECERR if any of its bytes is outside the present regions, and SLVERR otherwise. The
+number of beats is taken from ``AWLEN``. Every accepted burst that starts in a present
+region holds its target open until its response handshake, even if it is refused, and
+``IRQ_STATUS.AXI_ERR`` is set when the last beat of a refused burst arrives.
+
 Every beat of a refused burst is still accepted. The loader holds an accepted burst in a
 4 KiB burst buffer and writes it into the target's shadow bank only when its last beat
 has arrived with all strobes set, so a refused burst writes nothing, whichever beat was
@@ -494,7 +500,13 @@ A pending entry applies each of its targets at time ``T`` of its own generation:
 
 As each target applies, its bank flips (its shadow becomes active and the old active
 becomes shadow) and its ``ACTIVE_EPOCH`` takes the entry's epoch. The entry stays pending
-until its last target applies. A commit is never applied early or late.
+until its last target applies, and until then every one of its targets reads as set in
+``PENDING``, refuses new commits with ``PENDING`` and refuses AXI bursts, and is named by a
+cancel. A commit is never applied early or late.
+
+Target bits of beams that the build does not have, and reserved bits, are ignored, so a
+request that names only those is refused with ``NO_TARGET``. ``COMMIT`` and ``CANCEL``
+read back the last value written, whether or not the request was accepted.
 
 Cancels
 ~~~~~~~
@@ -512,9 +524,10 @@ Re-sync
 At a sync pulse while running, every pending entry whose ``T`` is later than the time of
 the sample in the pulse cycle is cancelled with code ``SYNC_CANCEL`` (7), reported in
 ``COMMIT_STATUS.SYNC_CODE`` and ``IRQ_STATUS.SYNC_CANCEL``. An entry whose ``T`` had been
-reached completes on its own generation's frames, which are still in the pipeline. At the
-release, any entry of an older generation that is still pending is cancelled the same
-way. A frame only ever applies entries of its own generation.
+reached may already have switched the calibration or the mask at the ingress, so it is
+kept and completes on its own generation's frames, which are still in the pipeline, even
+if the release comes first. A cancel cannot remove it (``CANCEL_LATE``). A frame only ever
+applies entries of its own generation, so an entry never applies on the new timeline.
 
 Order where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -528,6 +541,8 @@ Order where requests meet
      - The commit is checked first and accepted, and the burst is refused with SLVERR
    * - ``COMMIT`` write and a sync pulse
      - The pulse wins and the commit is refused with ``NO_TIME``
+   * - Write address accepted and a ``CANCEL`` completing, or its target applying
+     - The burst still sees the target pending and is refused with SLVERR
    * - ``CANCEL`` write and the time base reaching ``T``
      - ``T`` is reached when ``TIME >= T`` in the cycle the write completes, and the
        entry then stays
@@ -718,7 +733,8 @@ Registers for beams, auxiliary beams or elements that a build does not have are 
 its map. The C header ``sw/dln_regs.h`` gives the same offsets and fields.
 
 Every APB access completes with zero or more wait states. A ``COMMIT`` or ``CANCEL``
-write may take a few wait states for its checks.
+write takes one wait state for its checks, and other accesses take none. A misaligned
+address counts as unmapped, and reserved bits of read-write registers read as zero.
 
 Interrupts
 ~~~~~~~~~~

@@ -1,0 +1,127 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work started, by working
+concrete cases through it. Each fault below was shown with a failing case, and the plan
+was fixed before the RTL was written. A second review of the plan added the cases marked
+R2. The last column names the test or run that covers each case. Unit tests run with
+``make unit-<unit>``, and top-level tests with ``make top CFG=<build> TEST=<test>``. All
+of them run in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR-1
+     - An adapt reset of a beam lands inside its 16-round capture window, so subbands
+       captured before the reset are posted after it and lift the beam's zeroing.
+     - high
+     - A reset aborts the window in progress, the first post after a reset comes from a
+       window that starts after every problem has restarted, zero flags are per subband,
+       and a reset wins over a post on the same frame.
+     - ``unit-qrd`` (reset in a capture window), ``unit-canc`` (zero and post on one
+       frame). The top-level case waits for the solver to be connected.
+   * - DR-2
+     - Switching the auxiliary set leaves the other beams applying weights solved for the
+       old auxiliary beams, for far longer than 256 updates.
+     - high
+     - The frame that switches the auxiliary set resets every user beam with a non-empty
+       ``AUX_SEL``. Mask and calibration commits do not reset.
+     - Not built yet: the trigger belongs to the snapshot unit, which is not connected.
+   * - DR-3
+     - A commit accepted in the middle of an AXI burst to the same beam goes live with a
+       table that was never fully loaded.
+     - high
+     - A burst is checked at write-address acceptance and holds its target open until its
+       response, and a commit naming an open target is refused with ``AXI_OPEN``.
+     - ``unit-wbank``, ``ctl_axi_open``
+   * - DR-4
+     - A commit accepted during realignment is judged against the old counter, and an
+       old-timeline frame still in flight can apply a new commit early.
+     - high
+     - Commits are refused from the sync pulse to the release, pending entries not yet at
+       ``T`` are cancelled at the pulse, and frames and entries carry a generation.
+     - ``unit-comb`` (old generation with a matching tag), ``unit-wbank``,
+       ``ctl_resync``
+   * - DR-5
+     - A cancel of one target splits a multi-target commit, or wins for one target after
+       ``T`` and loses for another.
+     - medium
+     - A cancel that names any target of an entry cancels the whole entry, and loses for
+       the whole entry once ``T`` is reached.
+     - ``unit-wbank``, ``ctl_cancel``
+   * - DR-6
+     - Tagging an output block with the epoch of its newest frame names the new epoch on
+       blocks made mostly from the old one.
+     - medium
+     - A block carries the epoch of its oldest synthesis frame and ``TRANS`` while its
+       frames span two epochs.
+     - ``unit-sfb``, ``ctl_repoint``
+   * - DR-7
+     - A re-sync silently holds back the old timeline's last blocks, and the new timeline
+       starts with an unflagged jump in its tags.
+     - medium
+     - Every old-timeline block is delivered or counted as dropped, and the first block of
+       a timeline carries ``DISC``.
+     - ``unit-sfb``, ``dp_resync``
+   * - DR-8
+     - With 16-bit solver words at a forgetting shift of 12, a noise-subspace update rounds
+       to zero and R stops adapting.
+     - medium
+     - R and z are 27 bits, the CORDIC datapath is wider, and the forgetting factor uses a
+       second-order shift term.
+     - ``unit-qrd`` (shift 12 noise-subspace diagonals)
+   * - DR-9
+     - The canceller reads two subbands per slot with one address but keeps a bank bit per
+       subband, so after a post where one subband is held, one lane reads the wrong bank.
+     - medium
+     - One 1R1W RAM per beam and lane with each subband's bank bit in its address, and
+       zeroing by per-subband flags at the read stage.
+     - ``unit-canc`` (one lane held, the other flips)
+   * - DR-10
+     - A lane whose skew fills its deskew FIFO drops ``tready`` and, with push and pop at
+       one per cycle, turns every later sample into a gap.
+     - low
+     - ``tready`` stays high when the FIFO is popped in the same cycle, and the supported
+       skew (24 samples) is stated with the FIFO depth.
+     - ``unit-ingress`` (skews 24 and 31), ``dp_skew``
+   * - R2-1
+     - Snapshots exactly 1024 cycles apart see two CW interferers 1.8 MHz apart as one
+       fixed sum, so the solver cancels neither.
+     - high
+     - Each problem takes its snapshot from a pseudo-randomly chosen frame in every
+       64-frame round, through a double-buffered snapshot store, at the same update rate.
+     - Not built yet: the rule is in the specification (Adaptive cancellation) and the
+       two-tone case is in the test plan.
+   * - R2-2
+     - A missing beat between a lane's marked beat and the release shifts that lane by one
+       sample for good, with nothing counted.
+     - high
+     - From its marked beat on, a lane writes one entry per cycle, with a flagged zero for
+       a missing beat, and a FIFO that fills before release restarts alignment.
+     - ``unit-ingress``, ``dp_skew`` (gap before release)
+   * - R2-3
+     - A refused mask commit rewrites the mask shadow that the pending mask commit will
+       load at its ``T``.
+     - medium
+     - The pending entry keeps a copy of the mask shadow taken at acceptance.
+     - ``unit-wbank``, ``ctl_mask``
+   * - R2-4
+     - A sync pulse just after ``T`` cancels a commit whose calibration or mask has already
+       switched at the ingress, leaving it half applied.
+     - high
+     - At the pulse only entries not yet at ``T`` are cancelled. The others complete on
+       their own generation's frames, also when the release comes first.
+     - ``unit-wbank``, ``ctl_resync``, ``ctl_resync_fast``
+   * - R2-5
+     - A burst with a partial strobe on a late beat has already written its earlier beats
+       when it is refused, so the shadow table is a mix of two loads.
+     - medium
+     - The loader collects the whole burst in a 4 KiB buffer and writes the shadow bank
+       only after the last beat arrived with all strobes set.
+     - ``unit-wbank``, ``ctl_axi_refuse``

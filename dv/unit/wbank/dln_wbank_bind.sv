@@ -1,0 +1,10 @@
+// Checker binding for the weight bank
+
+bind dln_wbank dln_wbank_chk #(
+    .N_ELEM(N_ELEM),
+    .N_USER(N_USER),
+    .N_AUX (N_AUX)
+) u_chk (
+    .*,
+    .commit_entries(u_commit.entry_q)
+);

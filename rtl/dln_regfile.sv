@@ -1,0 +1,426 @@
+// APB register file
+
+module dln_regfile
+  import dln_pkg::*;
+  import dln_wbank_pkg::*;
+#(
+    parameter  int unsigned N_ELEM = 32,
+    parameter  int unsigned N_USER = 4,
+    parameter  int unsigned N_AUX  = 8,
+    localparam int unsigned N_BEAM = N_USER + N_AUX,
+    localparam int unsigned N_TGT  = N_USER + 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+
+    input  logic                  s_apb_psel,
+    input  logic                  s_apb_penable,
+    input  logic                  s_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] s_apb_paddr,
+    input  logic [APB_DATA_W-1:0] s_apb_pwdata,
+    output logic                  s_apb_pready,
+    output logic [APB_DATA_W-1:0] s_apb_prdata,
+    output logic                  s_apb_pslverr,
+
+    input dln_timebase_t              ingress_wbank_time,
+    input logic                       ingress_wbank_aligning,
+    input logic          [N_ELEM-1:0] ingress_wbank_mask_active,
+    input logic          [N_ELEM-1:0] ingress_wbank_gap,
+    input logic          [N_ELEM-1:0] ingress_wbank_underrun,
+    input logic          [N_ELEM-1:0] ingress_wbank_overrun,
+    input logic          [N_ELEM-1:0] ingress_wbank_link_drop,
+    input logic          [N_BEAM-1:0] comb_wbank_sat,
+    input logic          [N_USER-1:0] canc_wbank_sat,
+    input logic          [N_USER-1:0] sfb_wbank_drop,
+
+    output logic      [  N_TGT-1:0]              regfile_commit_targets,
+    output logic                                 regfile_commit_req,
+    output logic                                 regfile_cancel_req,
+    output logic      [EPOCH_W-1:0]              regfile_commit_epoch,
+    output logic      [ TIME_W-1:0]              regfile_commit_time,
+    output logic      [ N_ELEM-1:0]              regfile_commit_mask,
+    input  dln_code_e                            commit_regfile_code,
+    input  dln_code_e                            commit_regfile_cancel_code,
+    input  logic                                 commit_regfile_sync_cancel,
+    input  logic      [  N_TGT-1:0]              commit_regfile_pending,
+    input  logic      [  N_TGT-1:0][EPOCH_W-1:0] commit_regfile_epoch,
+    input  logic      [  N_TGT-1:0]              loader_regfile_open,
+    input  logic                                 loader_regfile_error,
+
+    output logic [TIME_W-1:0]            wbank_ingress_sync_time,
+    output logic [N_ELEM-1:0]            wbank_ingress_lane_en,
+    output logic [      15:0]            wbank_ingress_link_drop_cycles,
+    output logic [N_USER-1:0][N_AUX-1:0] wbank_canc_aux_sel,
+    output logic [N_USER-1:0]            wbank_canc_bypass,
+    output logic                         irq_o
+);
+
+  localparam int unsigned TGT_AUX = N_USER;
+  localparam int unsigned TGT_CAL = N_USER + 1;
+  localparam int unsigned TGT_MASK = N_USER + 2;
+  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned HALF_W = TIME_W / 2;
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {8'(N_SUB), 8'(N_AUX), 8'(N_USER), 8'(N_ELEM)};
+
+  typedef struct packed {
+    logic [N_AUX-1:0]         aux_sel;
+    logic [ADAPT_SHIFT_W-1:0] input_shift;
+    logic [ADAPT_SHIFT_W-1:0] lambda_shift;
+    logic                     enable;
+  } adapt_t;
+
+  // APB phases
+  logic                                                        access;
+  logic                                                        cc_write;
+  logic                                                        wait_q;
+  logic                                                        done;
+  logic                                                        wr;
+  logic                                                        rd;
+
+  // Address decode
+  logic                                                        word_ok;
+  logic                                                        adapt_hit;
+  logic                                                        comb_sat_hit;
+  logic                                                        canc_sat_hit;
+  logic                                                        out_drop_hit;
+  logic                                                        lane_hit;
+  logic      [           4:0]                                  adapt_index;
+  logic      [           3:0]                                  comb_sat_index;
+  logic      [           1:0]                                  user_index;
+  logic      [           4:0]                                  lane_index;
+  logic      [           1:0]                                  stat_index;
+  logic                                                        mapped;
+  logic      [APB_DATA_W-1:0]                                  read_data;
+  logic                                                        write_error;
+
+  // Registers
+  logic      [    N_ELEM-1:0]                                  lane_en_q;
+  logic      [    TIME_W-1:0]                                  sync_time_q;
+  logic      [          15:0]                                  link_drop_q;
+  logic      [    HALF_W-1:0]                                  time_hi_q;
+  logic      [    TIME_W-1:0]                                  commit_time_q;
+  logic      [APB_DATA_W-1:0]                                  commit_word_q;
+  logic      [APB_DATA_W-1:0]                                  cancel_word_q;
+  dln_code_e                                                   commit_code_q;
+  dln_code_e                                                   cancel_code_q;
+  dln_code_e                                                   sync_code_q;
+  logic      [    N_ELEM-1:0]                                  mask_shadow_q;
+  logic      [     N_IRQ-1:0]                                  irq_status_q;
+  logic      [     N_IRQ-1:0]                                  irq_enable_q;
+  logic      [     N_IRQ-1:0]                                  irq_set;
+  adapt_t    [    N_USER-1:0]                                  adapt_q;
+
+  // Counters
+  logic      [    N_ELEM-1:0][N_LANE_STAT-1:0][APB_DATA_W-1:0] lane_count;
+  logic      [    N_BEAM-1:0][ APB_DATA_W-1:0]                 comb_sat_count;
+  logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 canc_sat_count;
+  logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 out_drop_count;
+
+  // Map between register target bits and the internal target vector
+  function automatic logic [N_TGT-1:0] targets_of(input logic [APB_DATA_W-1:0] word);
+    targets_of = '0;
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      targets_of[u] = word[u];
+    end
+    targets_of[TGT_AUX]  = word[TGT_BIT_AUX];
+    targets_of[TGT_CAL]  = word[TGT_BIT_CAL];
+    targets_of[TGT_MASK] = word[TGT_BIT_MASK];
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] word_of(input logic [N_TGT-1:0] targets);
+    word_of = '0;
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      word_of[u] = targets[u];
+    end
+    word_of[TGT_BIT_AUX]  = targets[TGT_AUX];
+    word_of[TGT_BIT_CAL]  = targets[TGT_CAL];
+    word_of[TGT_BIT_MASK] = targets[TGT_MASK];
+  endfunction
+
+  // Hold COMMIT and CANCEL writes for one wait state while the lead limit settles
+  assign access   = s_apb_psel && s_apb_penable;
+  assign cc_write = s_apb_pwrite && ((s_apb_paddr == REG_COMMIT) || (s_apb_paddr == REG_CANCEL));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= 1'b0;
+    end else if (access && cc_write && init_done_i) begin
+      wait_q <= !wait_q;
+    end
+  end
+
+  assign s_apb_pready = init_done_i && (!cc_write || wait_q);
+  assign done = access && s_apb_pready;
+  assign wr = done && s_apb_pwrite;
+  assign rd = done && !s_apb_pwrite;
+
+  // Decode register arrays
+  assign word_ok = (s_apb_paddr[WORD_LSB-1:0] == '0);
+  assign adapt_index = s_apb_paddr[6:2];
+  assign comb_sat_index = s_apb_paddr[5:2];
+  assign user_index = s_apb_paddr[3:2];
+  assign lane_index = s_apb_paddr[8:4];
+  assign stat_index = s_apb_paddr[3:2];
+
+  assign adapt_hit    = word_ok && (s_apb_paddr[11:7] == REG_ADAPT_CTRL[11:7]) &&
+                        (32'(adapt_index) < N_USER);
+  assign comb_sat_hit = word_ok && (s_apb_paddr[11:6] == REG_COMB_SAT[11:6]) &&
+                        (32'(comb_sat_index) < N_BEAM);
+  assign canc_sat_hit = word_ok && (s_apb_paddr[11:4] == REG_CANC_SAT[11:4]) &&
+                        (32'(user_index) < N_USER);
+  assign out_drop_hit = word_ok && (s_apb_paddr[11:4] == REG_OUT_DROP[11:4]) &&
+                        (32'(user_index) < N_USER);
+  assign lane_hit     = word_ok && (s_apb_paddr[11:9] == REG_LANE_STATS[11:9]) &&
+                        (32'(lane_index) < N_ELEM);
+
+  // Read mux
+  always_comb begin
+    read_data = '0;
+    mapped    = 1'b1;
+    case (s_apb_paddr)
+      REG_ID: read_data = ID_VALUE;
+      REG_BUILD: read_data = BUILD_VALUE;
+      REG_STATUS: begin
+        read_data[STATUS_INIT_DONE] = init_done_i;
+        read_data[STATUS_ALIGNING] = ingress_wbank_aligning;
+        read_data[STATUS_RUNNING] = ingress_wbank_time.running;
+        read_data[STATUS_GEN_LSB+:GEN_W] = ingress_wbank_time.gen;
+      end
+      REG_LANE_EN: read_data[N_ELEM-1:0] = lane_en_q;
+      REG_SYNC_TIME_LO: read_data = sync_time_q[HALF_W-1:0];
+      REG_SYNC_TIME_HI: read_data = sync_time_q[TIME_W-1:HALF_W];
+      REG_LINK_DROP_CYCLES: read_data = APB_DATA_W'(link_drop_q);
+      REG_TIME_LO: read_data = ingress_wbank_time.now[HALF_W-1:0];
+      REG_TIME_HI: read_data = time_hi_q;
+      REG_COMMIT_TIME_LO: read_data = commit_time_q[HALF_W-1:0];
+      REG_COMMIT_TIME_HI: read_data = commit_time_q[TIME_W-1:HALF_W];
+      REG_COMMIT: read_data = commit_word_q;
+      REG_CANCEL: read_data = cancel_word_q;
+      REG_COMMIT_STATUS: begin
+        read_data[CSTAT_COMMIT_LSB+:4] = commit_code_q;
+        read_data[CSTAT_CANCEL_LSB+:4] = cancel_code_q;
+        read_data[CSTAT_SYNC_LSB+:4]   = sync_code_q;
+      end
+      REG_PENDING: read_data = word_of(commit_regfile_pending);
+      REG_AXI_OPEN: read_data = word_of(loader_regfile_open);
+      REG_EPOCH_USER: begin
+        for (int unsigned u = 0; u < N_USER; u++) begin
+          read_data[EPOCH_W*u+:EPOCH_W] = commit_regfile_epoch[u];
+        end
+      end
+      REG_EPOCH_OTHER: begin
+        read_data[EPOCH_AUX_LSB+:EPOCH_W]  = commit_regfile_epoch[TGT_AUX];
+        read_data[EPOCH_CAL_LSB+:EPOCH_W]  = commit_regfile_epoch[TGT_CAL];
+        read_data[EPOCH_MASK_LSB+:EPOCH_W] = commit_regfile_epoch[TGT_MASK];
+      end
+      REG_MASK_SHADOW: read_data[N_ELEM-1:0] = mask_shadow_q;
+      REG_MASK_ACTIVE: read_data[N_ELEM-1:0] = ingress_wbank_mask_active;
+      REG_IRQ_STATUS: read_data = APB_DATA_W'(irq_status_q);
+      REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable_q);
+      default: begin
+        if (adapt_hit) begin
+          read_data[ADAPT_ENABLE] = adapt_q[adapt_index].enable;
+          read_data[ADAPT_LAMBDA_LSB+:ADAPT_SHIFT_W] = adapt_q[adapt_index].lambda_shift;
+          read_data[ADAPT_INPUT_LSB+:ADAPT_SHIFT_W] = adapt_q[adapt_index].input_shift;
+          read_data[ADAPT_AUX_SEL_LSB+:N_AUX] = adapt_q[adapt_index].aux_sel;
+        end else if (comb_sat_hit) begin
+          read_data = comb_sat_count[comb_sat_index];
+        end else if (canc_sat_hit) begin
+          read_data = canc_sat_count[user_index];
+        end else if (out_drop_hit) begin
+          read_data = out_drop_count[user_index];
+        end else if (lane_hit) begin
+          read_data = lane_count[lane_index][stat_index];
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // Refused commits and failed cancels answer with PSLVERR
+  always_comb begin
+    write_error = 1'b0;
+    if (s_apb_paddr == REG_COMMIT) begin
+      write_error = (commit_regfile_code != CODE_OK);
+    end else if (s_apb_paddr == REG_CANCEL) begin
+      write_error = (commit_regfile_cancel_code != CODE_CANCEL_OK);
+    end
+  end
+
+  assign s_apb_prdata           = read_data;
+  assign s_apb_pslverr          = done && (!mapped || (s_apb_pwrite && write_error));
+
+  // Requests to the commit controller
+  assign regfile_commit_req     = wr && (s_apb_paddr == REG_COMMIT);
+  assign regfile_cancel_req     = wr && (s_apb_paddr == REG_CANCEL);
+  assign regfile_commit_targets = targets_of(s_apb_pwdata);
+  assign regfile_commit_epoch   = s_apb_pwdata[COMMIT_EPOCH_LSB+:EPOCH_W];
+  assign regfile_commit_time    = commit_time_q;
+  assign regfile_commit_mask    = mask_shadow_q;
+
+  // Control registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_en_q     <= '1;
+      sync_time_q   <= '0;
+      link_drop_q   <= LINK_DROP_RESET;
+      commit_time_q <= '0;
+      commit_word_q <= '0;
+      cancel_word_q <= '0;
+      mask_shadow_q <= '0;
+      irq_enable_q  <= '0;
+      adapt_q       <= '0;
+    end else if (wr) begin
+      case (s_apb_paddr)
+        REG_LANE_EN: lane_en_q <= s_apb_pwdata[N_ELEM-1:0];
+        REG_SYNC_TIME_LO: sync_time_q[HALF_W-1:0] <= {s_apb_pwdata[HALF_W-1:SLOT_W], SLOT_W'(0)};
+        REG_SYNC_TIME_HI: sync_time_q[TIME_W-1:HALF_W] <= s_apb_pwdata;
+        REG_LINK_DROP_CYCLES: link_drop_q <= s_apb_pwdata[15:0];
+        REG_COMMIT_TIME_LO: commit_time_q[HALF_W-1:0] <= s_apb_pwdata;
+        REG_COMMIT_TIME_HI: commit_time_q[TIME_W-1:HALF_W] <= s_apb_pwdata;
+        REG_COMMIT: commit_word_q <= s_apb_pwdata;
+        REG_CANCEL: cancel_word_q <= s_apb_pwdata;
+        REG_MASK_SHADOW: mask_shadow_q <= s_apb_pwdata[N_ELEM-1:0];
+        REG_IRQ_ENABLE: irq_enable_q <= s_apb_pwdata[N_IRQ-1:0];
+        default: begin
+          if (adapt_hit) begin
+            adapt_q[adapt_index].enable <= s_apb_pwdata[ADAPT_ENABLE];
+            adapt_q[adapt_index].lambda_shift <= s_apb_pwdata[ADAPT_LAMBDA_LSB+:ADAPT_SHIFT_W];
+            adapt_q[adapt_index].input_shift <= s_apb_pwdata[ADAPT_INPUT_LSB+:ADAPT_SHIFT_W];
+            adapt_q[adapt_index].aux_sel <= s_apb_pwdata[ADAPT_AUX_SEL_LSB+:N_AUX];
+          end
+        end
+      endcase
+    end
+  end
+
+  // Latch the high time word on a TIME_LO read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_hi_q <= '0;
+    end else if (rd && (s_apb_paddr == REG_TIME_LO)) begin
+      time_hi_q <= ingress_wbank_time.now[TIME_W-1:HALF_W];
+    end
+  end
+
+  // Status codes. A sync cancel in the cycle of a commit request is reported.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_code_q <= CODE_OK;
+      cancel_code_q <= CODE_OK;
+      sync_code_q   <= CODE_OK;
+    end else begin
+      if (regfile_commit_req) begin
+        commit_code_q <= commit_regfile_code;
+      end
+      if (regfile_cancel_req) begin
+        cancel_code_q <= commit_regfile_cancel_code;
+      end
+      if (commit_regfile_sync_cancel) begin
+        sync_code_q <= CODE_SYNC_CANCEL;
+      end else if (regfile_commit_req) begin
+        sync_code_q <= CODE_OK;
+      end
+    end
+  end
+
+  // Sticky interrupt sources
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_COMMIT_ERR] = regfile_commit_req && (commit_regfile_code != CODE_OK);
+    irq_set[IRQ_CANCEL_ERR] = regfile_cancel_req && (commit_regfile_cancel_code != CODE_CANCEL_OK);
+    irq_set[IRQ_SYNC_CANCEL] = commit_regfile_sync_cancel;
+    irq_set[IRQ_ALIGN_FAIL] = ingress_wbank_aligning && |ingress_wbank_overrun;
+    irq_set[IRQ_LINK_DROP] = |ingress_wbank_link_drop;
+    irq_set[IRQ_LANE_ERR]    = |ingress_wbank_underrun ||
+                               (!ingress_wbank_aligning && |ingress_wbank_overrun);
+    irq_set[IRQ_COMB_SAT] = |comb_wbank_sat;
+    irq_set[IRQ_CANC_SAT] = |canc_wbank_sat;
+    irq_set[IRQ_OUT_DROP] = |sfb_wbank_drop;
+    irq_set[IRQ_AXI_ERR] = loader_regfile_error;
+  end
+
+  // Clear by writing ones; an event in the clearing cycle wins
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+    end else if (wr && (s_apb_paddr == REG_IRQ_STATUS)) begin
+      irq_status_q <= (irq_status_q & ~s_apb_pwdata[N_IRQ-1:0]) | irq_set;
+    end else begin
+      irq_status_q <= irq_status_q | irq_set;
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
+  // Per-lane counters
+  for (genvar e = 0; e < N_ELEM; e++) begin : g_lane
+    logic [N_LANE_STAT-1:0] lane_event;
+
+    assign lane_event[STAT_GAPS]       = ingress_wbank_gap[e];
+    assign lane_event[STAT_UNDERRUNS]  = ingress_wbank_underrun[e];
+    assign lane_event[STAT_OVERRUNS]   = ingress_wbank_overrun[e];
+    assign lane_event[STAT_LINK_DROPS] = ingress_wbank_link_drop[e];
+
+    for (genvar c = 0; c < N_LANE_STAT; c++) begin : g_stat
+      dln_stat_counter #(
+          .WIDTH(APB_DATA_W)
+      ) u_count (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .event_i(lane_event[c]),
+          .clear_i(rd && lane_hit && (32'(lane_index) == e) && (32'(stat_index) == c)),
+          .count_o(lane_count[e][c])
+      );
+    end
+  end
+
+  // Beamformer saturation counters
+  for (genvar b = 0; b < N_BEAM; b++) begin : g_comb_sat
+    dln_stat_counter #(
+        .WIDTH(APB_DATA_W)
+    ) u_count (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .event_i(comb_wbank_sat[b]),
+        .clear_i(rd && comb_sat_hit && (32'(comb_sat_index) == b)),
+        .count_o(comb_sat_count[b])
+    );
+  end
+
+  // Canceller saturation and output drop counters
+  for (genvar u = 0; u < N_USER; u++) begin : g_user
+    dln_stat_counter #(
+        .WIDTH(APB_DATA_W)
+    ) u_canc_sat (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .event_i(canc_wbank_sat[u]),
+        .clear_i(rd && canc_sat_hit && (32'(user_index) == u)),
+        .count_o(canc_sat_count[u])
+    );
+
+    dln_stat_counter #(
+        .WIDTH(APB_DATA_W)
+    ) u_out_drop (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .event_i(sfb_wbank_drop[u]),
+        .clear_i(rd && out_drop_hit && (32'(user_index) == u)),
+        .count_o(out_drop_count[u])
+    );
+  end
+
+  // Solver controls
+  for (genvar u = 0; u < N_USER; u++) begin : g_adapt
+    assign wbank_canc_bypass[u]  = !adapt_q[u].enable;
+    assign wbank_canc_aux_sel[u] = adapt_q[u].aux_sel;
+  end
+
+  assign wbank_ingress_sync_time        = sync_time_q;
+  assign wbank_ingress_lane_en          = lane_en_q;
+  assign wbank_ingress_link_drop_cycles = link_drop_q;
+
+endmodule
