@@ -1,0 +1,27 @@
+// Snapshot unit checker binding
+
+bind dln_snap dln_snap_chk #(
+    .N_USER    (N_USER),
+    .N_AUX     (N_AUX),
+    .RAM_ADDR_W(RAM_ADDR_W)
+) u_snap_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .snap_qrd_issue        (snap_qrd_issue),
+    .snap_qrd_reset        (snap_qrd_reset),
+    .snap_wbank_skip       (snap_wbank_skip),
+    .wbank_snap_aux_sel    (wbank_snap_aux_sel),
+    .capture_frame_start_p0(capture_frame_start_p0),
+    .capture_round_start_p0(capture_round_start_p0),
+    .capture_round_start_p1(capture_round_start_p1),
+    .write_buf_q           (write_buf_q),
+    .write_en              (write_en),
+    .write_addr            (write_addr),
+    .read_en               (read_en),
+    .read_addr             (read_addr),
+    .filled_q              (filled_q),
+    .filled_set            (filled_set),
+    .restart_state         (restart_q),
+    .issue_first_p0        (issue_first_p0),
+    .issue_hold_p0         (issue_hold_p0)
+);

@@ -1,0 +1,151 @@
+// Snapshot unit checker
+
+module dln_snap_chk
+  import dln_pkg::*;
+  import dln_qrd_pkg::*;
+#(
+    parameter  int unsigned N_USER     = 4,
+    parameter  int unsigned N_AUX      = 8,
+    parameter  int unsigned RAM_ADDR_W = 5,
+    localparam int unsigned N_PROB     = N_USER * N_SUB,
+    localparam int unsigned N_BUF      = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input dln_qrd_issue_t                         snap_qrd_issue,
+    input logic           [N_USER-1:0]            snap_qrd_reset,
+    input logic           [N_USER-1:0]            snap_wbank_skip,
+    input logic           [N_USER-1:0][N_AUX-1:0] wbank_snap_aux_sel,
+
+    input logic                              capture_frame_start_p0,
+    input logic                              capture_round_start_p0,
+    input logic                              capture_round_start_p1,
+    input logic                              write_buf_q,
+    input logic [    N_USER-1:0][N_LANE-1:0] write_en,
+    input logic [RAM_ADDR_W-1:0]             write_addr,
+    input logic [    N_USER-1:0][N_LANE-1:0] read_en,
+    input logic [RAM_ADDR_W-1:0]             read_addr,
+    input logic [     N_BUF-1:0][N_PROB-1:0] filled_q,
+    input logic [    N_PROB-1:0]             filled_set,
+    input logic [    N_USER-1:0][       1:0] restart_state,
+    input logic                              issue_first_p0,
+    input logic                              issue_hold_p0
+);
+
+  localparam int unsigned ROUND = QRD_N_PASS * QRD_N_SLOT;
+  localparam int unsigned ROUND_W = QRD_PASS_W + QRD_PROB_W;
+  localparam int unsigned ISSUE_LAT = 3;
+
+  logic        [ROUND_W-1:0]            cycle_q;
+  logic                                 settled_q;
+  logic        [ N_USER-1:0][N_AUX-1:0] sel_q;
+  logic        [ROUND_W-1:0]            slot_now;
+  int unsigned                          beam_now;
+
+  // Count cycles from reset; the issue port shows the count once the pipeline has filled
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q   <= '0;
+      settled_q <= 1'b0;
+    end else begin
+      cycle_q <= cycle_q + ROUND_W'(1);
+      if (cycle_q == ROUND_W'(ISSUE_LAT - 1)) begin
+        settled_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sel_q <= wbank_snap_aux_sel;
+  end
+
+  assign slot_now = {snap_qrd_issue.pass, snap_qrd_issue.problem};
+  assign beam_now = 32'(snap_qrd_issue.problem) / N_SUB;
+
+  // Issue pass t / 128 of problem t mod 128 in cycle t
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q |-> (slot_now == cycle_q))
+  else $error("snap: issue slot %0d in cycle %0d of the round", slot_now, cycle_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snap_qrd_issue.valid == (settled_q && (32'(snap_qrd_issue.problem) < N_PROB)))
+  else $error("snap: issue valid wrong for problem %0d", snap_qrd_issue.problem);
+
+  // Skip only on a pass-0 issue, and count every one
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snap_qrd_issue.skip |-> snap_qrd_issue.valid && (snap_qrd_issue.pass == '0))
+  else $error("snap: skip outside a pass-0 issue");
+
+  for (genvar u = 0; u < N_USER; u++) begin : g_beam
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snap_wbank_skip[u] == (snap_qrd_issue.skip && (beam_now == u)))
+    else $error("snap: skip count of beam %0d does not match the issue", u);
+
+    // Restart pulse sits right before the beam's first pass-0 issue
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snap_qrd_reset[u] |=> snap_qrd_issue.valid && (snap_qrd_issue.pass == '0) &&
+          (32'(snap_qrd_issue.problem) == u * N_SUB))
+    else $error("snap: restart pulse of beam %0d not followed by its first issue", u);
+
+    // A beam waiting for its restart issues only skips
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snap_qrd_issue.valid && (snap_qrd_issue.pass == '0) && (beam_now == u) &&
+          $past(
+        restart_state[u] != '0, ISSUE_LAT
+    ) && !$past(
+        snap_qrd_reset[u]
+    ) |-> snap_qrd_issue.skip)
+    else $error("snap: beam %0d issued a snapshot while waiting for its restart", u);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(snap_qrd_reset))
+  else $error("snap: two restart pulses in one cycle");
+
+  // Held issues leave as skips
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_first_p0 && issue_hold_p0 |-> ##ISSUE_LAT snap_qrd_issue.skip)
+  else $error("snap: held issue left without skip");
+
+  // Zero unselected and absent auxiliary inputs
+  for (genvar a = 0; a < MAX_AUX; a++) begin : g_aux
+    if (a < N_AUX) begin : g_present
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        snap_qrd_issue.valid && (snap_qrd_issue.pass == '0) && !sel_q[beam_now][a]
+            |-> (snap_qrd_issue.aux[a] == '0))
+      else $error("snap: unselected auxiliary %0d not zero", a);
+    end else begin : g_absent
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        snap_qrd_issue.valid && (snap_qrd_issue.pass == '0) |-> (snap_qrd_issue.aux[a] == '0))
+      else $error("snap: absent auxiliary %0d not zero", a);
+    end
+  end
+
+  // One RAM read per cycle, never from the half being written
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(read_en))
+  else $error("snap: more than one snapshot RAM read in a cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (read_en != '0) && (write_en != '0) |->
+        (read_addr[RAM_ADDR_W-1] != write_addr[RAM_ADDR_W-1]))
+  else $error("snap: read and write of the same half");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (write_en != '0) |-> (write_addr[RAM_ADDR_W-1] == write_buf_q))
+  else $error("snap: write outside the capture half");
+
+  // Capture each problem at most once per round
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !capture_round_start_p1 |-> ((filled_set & filled_q[write_buf_q]) == '0))
+  else $error("snap: problem captured twice in one round");
+
+  // Start rounds only on frame starts
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    capture_round_start_p0 |-> capture_frame_start_p0)
+  else $error("snap: round started inside a frame");
+
+  // Keep the schedule length in step with the solver round
+  if (ROUND != 1024) begin : g_round_check
+    $error("snap checker assumes a 1024-cycle round");
+  end
+
+endmodule
