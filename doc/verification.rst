@@ -1,0 +1,137 @@
+Verification
+============
+
+The block is verified at two levels. Each unit has a self-checking testbench in
+``dv/unit/<unit>`` that compares the unit, cycle by cycle or sample by sample, with a
+behavioural model or a NumPy model written from the specification, and binds a checker
+module with the unit's concurrent assertions. The top-level testbench in ``dv/top`` drives
+the ports through bus, lane and modem models and compares the outputs with a
+transaction-level reference model in SystemVerilog (``dv/top/dln_ref_model.sv``) and, for
+subband-varying weights, with the float filter bank in ``dv/py/dln_fbank.py``. The top-level
+tests were written from the interface specification without reading the RTL.
+
+Every test runs with assertions on, from random initial state, on a fixed seed listed in
+``dv/top/tests.list``. ``make test`` runs them all and ends with a pass and fail count.
+Tests that fail and are kept as known issues are listed in ``dv/known_issues.list`` and
+in the README.
+
+Testbench models
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - File
+     - Behaviour
+   * - Lane transport
+     - ``dv/common/dln_tb_pkg.sv``
+     - JESD204C transport-layer samples per lane with skew, marked beats, gaps and link drops
+   * - Modem sink
+     - ``dv/common/dln_tb_pkg.sv``
+     - Random ``tready`` stalls from a seed, checks held beats and block framing
+   * - APB and AXI masters
+     - ``dv/common/dln_tb_pkg.sv``
+     - Firmware accesses, bursts with strobes, responses
+   * - Scene
+     - ``dv/common/dln_scene_pkg.sv``
+     - 8x4 planar array, QAM users, CW and wideband interferers, element noise and gain,
+       phase and delay errors
+   * - Host
+     - ``dv/common/dln_scene_pkg.sv``
+     - True-time-delay beam weights per subband and auxiliary beams with nulls
+   * - Reference model
+     - ``dv/top/dln_ref_model.sv``
+     - Alignment, time tags, commits and refusals, epochs, block delivery, expected samples
+       for subband-flat weights
+   * - Float chain
+     - ``dv/py/dln_fbank.py``
+     - Analysis and synthesis banks, beamformer and canceller in floating point
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Checks
+   * - ``dp_smoke``
+     - both
+     - Alignment, one commit, output samples and latency
+   * - ``dp_passthru``
+     - both
+     - Pass-through and combined weights on wideband noise, reconstruction error, latency
+       unchanged across commits
+   * - ``dp_stall``
+     - both
+     - Random modem stalls, every valid sample delivered or its block counted
+   * - ``dp_gaps``
+     - both
+     - Gaps and link drops after release, zero fill, counters, no slip
+   * - ``dp_skew``
+     - both
+     - A lane at 24 samples of skew, a gap between a marked beat and the release
+   * - ``dp_reset``
+     - both
+     - Reset at power-on and in mid-traffic, an access on every port right after
+       ``INIT_DONE``
+   * - ``dp_resync``
+     - both
+     - Re-sync while running, old blocks delivered or counted, ``DISC`` on the new timeline
+   * - ``dp_calmask``
+     - both
+     - Calibration and mask commits on the exact sample
+   * - ``ctl_regs``
+     - both
+     - Reset values, access rules, W1C and read-to-clear counters
+   * - ``ctl_axi_read``
+     - both
+     - Reads answered with SLVERR beats
+   * - ``ctl_axi_refuse``
+     - large
+     - Every loader refusal, and a partial strobe on beat 200 of 256 leaving the shadow
+       table unchanged
+   * - ``ctl_axi_open``
+     - large
+     - Commits against an open burst
+   * - ``ctl_commit_refuse``
+     - large
+     - Every refusal code from a state the refused request would have changed
+   * - ``ctl_commit_lead``
+     - large
+     - Commits at the minimum lead and one sample inside it
+   * - ``ctl_repoint``
+     - large
+     - Re-point of beam 2 and the auxiliary set while the other beams run, epochs and
+       ``TRANS`` on the output blocks
+   * - ``ctl_mask``
+     - large
+     - Element mask commits, including a shadow rewritten after acceptance
+   * - ``ctl_cancel``
+     - large
+     - Cancels of part of a multi-target commit, before and after ``T``
+   * - ``ctl_resync``
+     - large
+     - Commits across a re-sync, an entry already at ``T`` applied whole
+   * - ``ctl_resync_fast``
+     - large
+     - The same with a release that overtakes the entry's frame
+   * - ``ctl_steer``
+     - both
+     - Steered beams from the scene and host models against the float chain
+
+Planned cases
+-------------
+
+These cases belong to features that are not yet connected at the top level and will be
+added with them:
+
+* Adaptive convergence with two interferers 30 dB above the noise, output SINR against
+  the optimum for the same auxiliary subspace after 256 updates, in both builds.
+* Two CW interferers 1.8 MHz apart in one subband (a phase step of whole turns per
+  1024 cycles), which a fixed snapshot interval would see as one.
+* An auxiliary-set switch while the other beams are converged, an adapt reset inside a
+  post window, all-zero auxiliary input, a full-scale burst that faults the solver, an
+  element masked while the canceller is converged and an interferer on a subband edge.

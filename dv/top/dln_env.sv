@@ -1,0 +1,541 @@
+// Top-level test environment
+
+package dln_env_pkg;
+  import dln_pkg::*;
+  import dln_tb_pkg::*;
+  import dln_ref_pkg::*;
+
+  // Outcome of the block check on one beam
+  typedef struct {
+    int delivered;
+    int skid_drops;
+    int end_drops;
+    int data_blocks;
+    int zero_blocks;
+    real error_power;
+    real signal_power;
+    real worst_block_db;
+    longint worst_block_tag;
+  } dln_beam_result_t;
+
+  class dln_env;
+    int n_elem;
+    int n_user;
+    int n_aux;
+    int seed;
+    virtual dln_sys_if sys;
+    dln_rng rng;
+    dln_apb_master apb;
+    dln_axi_master axi;
+    dln_lane_model lanes;
+    dln_beam_model beams;
+    dln_ref_model model;
+    longint reset_release_cycle;
+
+    local bit release_armed;
+    local longint armed_pulse_cycle;
+    local int mark_scan;
+
+    function new(int n_elem, int n_user, int n_aux, int seed, virtual dln_sys_if sys,
+                 virtual dln_apb_if apb_vif, virtual dln_axi_if axi_vif,
+                 virtual dln_lane_if lane_vif, virtual dln_beam_if beam_vif);
+      this.n_elem = n_elem;
+      this.n_user = n_user;
+      this.n_aux = n_aux;
+      this.seed = seed;
+      this.sys = sys;
+      rng = new(64'(seed));
+      apb = new(apb_vif, sys);
+      axi = new(axi_vif, sys, rng);
+      lanes = new(lane_vif, sys, n_elem);
+      beams = new(beam_vif, sys, n_user, rng);
+      model = new(n_elem, n_user, n_aux, lanes);
+    endfunction
+
+    function longint unsigned cycle();
+      return sys.cycle;
+    endfunction
+
+    // Start with reset high so that the first reset makes a falling edge
+    task idle();
+      sys.rst_n <= 1'b1;
+      sys.sync  <= 1'b0;
+      apb.idle();
+      axi.idle();
+      lanes.idle();
+      beams.idle();
+    endtask
+
+    task start();
+      fork
+        lanes.run();
+        beams.run();
+        watch_release();
+        track_cycle();
+      join_none
+    endtask
+
+    local task track_cycle();
+      forever begin
+        @(posedge sys.clk);
+        dln_report::cycle_now = sys.cycle;
+      end
+    endtask
+
+    task wait_cycles(int count);
+      repeat (count) @(posedge sys.clk);
+    endtask
+
+    // Reset and the clearing sweep ---------------------------------------------------------
+
+    task reset(int cycles = 4);
+      @(posedge sys.clk);
+      sys.rst_n <= 1'b0;
+      sys.checks_on <= 1'b1;
+      repeat (cycles) @(posedge sys.clk);
+      sys.rst_n <= 1'b1;
+      reset_release_cycle = sys.cycle + 1;
+      release_armed = 0;
+      model.reset();
+      beams.clear();
+    endtask
+
+    // Poll STATUS until INIT_DONE; the read itself waits out the sweep
+    task wait_init(int limit = 200);
+      bit [31:0] status = 0;
+      for (int i = 0; i < limit && !status[STATUS_INIT_DONE]; i++) apb.rd(REG_STATUS, status);
+      void'(dln_report::check(status[STATUS_INIT_DONE], "STATUS.INIT_DONE never set"));
+    endtask
+
+    // Registers ----------------------------------------------------------------------------
+
+    task write_reg(bit [11:0] addr, bit [31:0] data);
+      apb.wr(addr, data);
+      case (addr)
+        REG_LANE_EN: model.lane_en_reg = data;
+        REG_SYNC_TIME_LO: model.sync_time_reg[31:0] = {data[31:4], 4'h0};
+        REG_SYNC_TIME_HI: model.sync_time_reg[63:32] = data;
+        REG_MASK_SHADOW: model.mask_shadow = data;
+        default: ;
+      endcase
+    endtask
+
+    task read_reg(bit [11:0] addr, output bit [31:0] data);
+      apb.rd(addr, data);
+    endtask
+
+    function bit [11:0] lane_reg(bit [11:0] base, int lane);
+      return base + 12'(LANE_STRIDE * lane);
+    endfunction
+
+    // Alignment ----------------------------------------------------------------------------
+
+    task set_sync_time(longint sync_time);
+      write_reg(REG_SYNC_TIME_LO, sync_time[31:0]);
+      write_reg(REG_SYNC_TIME_HI, sync_time[63:32]);
+    endtask
+
+    // Pulse sync_i for one cycle and arm the release watch; with a phase, pulse on the cycle
+    // whose sample time has that remainder modulo 16
+    task pulse_sync(int phase = -1);
+      longint pulse;
+      @(posedge sys.clk);
+      while (phase >= 0 && model.running_at(
+          sys.cycle + 1
+      ) && (model.time_at(
+          sys.cycle + 1
+      ) & 15) != phase)
+        @(posedge sys.clk);
+      sys.sync <= 1'b1;
+      pulse = sys.cycle + 1;
+      @(posedge sys.clk);
+      sys.sync <= 1'b0;
+      model.sync_pulse(pulse);
+      armed_pulse_cycle = pulse;
+      mark_scan = 0;
+      while (mark_scan < lanes.mark_cycle.size() && lanes.mark_cycle[mark_scan] <= pulse)
+        mark_scan++;
+      release_armed = 1;
+      dln_report::note($sformatf("sync pulse in cycle %0d", pulse));
+    endtask
+
+    // Release follows the last enabled lane's marked beat by two cycles
+    local task watch_release();
+      longint index[MAX_ELEM];
+      longint seen_cycle[MAX_ELEM];
+      bit [31:0] seen;
+      forever begin
+        @(posedge sys.clk);
+        if (!release_armed) begin
+          seen = 0;
+          continue;
+        end
+        while (mark_scan < lanes.mark_cycle.size()) begin
+          int lane = lanes.mark_lane[mark_scan];
+          if (model.armed_lane_en[lane] && !seen[lane] && lanes.mark_cycle[mark_scan] > armed_pulse_cycle) begin
+            seen[lane] = 1'b1;
+            index[lane] = lanes.mark_index[mark_scan];
+            seen_cycle[lane] = lanes.mark_cycle[mark_scan];
+          end
+          mark_scan++;
+        end
+        if (seen == model.armed_lane_en) begin
+          longint last_cycle = -1;
+          int last_lane = 0;
+          for (int e = 0; e < n_elem; e++) begin
+            if (seen[e] && seen_cycle[e] > last_cycle) begin
+              last_cycle = seen_cycle[e];
+              last_lane  = e;
+            end
+          end
+          model.release_lanes(last_cycle + 2, index, last_lane);
+          release_armed = 0;
+          seen = 0;
+          dln_report::note($sformatf(
+                           "lanes release in cycle %0d, last lane %0d, generation %0d",
+                           last_cycle + 2,
+                           last_lane,
+                           model.gen
+                           ));
+        end
+      end
+    endtask
+
+    task wait_running(int limit = 4000);
+      for (int i = 0; i < limit && !model.running_at(sys.cycle); i++) @(posedge sys.clk);
+      void'(dln_report::check(model.running_at(sys.cycle), "lanes never released"));
+    endtask
+
+    function longint time_now();
+      return model.time_at(sys.cycle);
+    endfunction
+
+    task wait_time(longint sample_time);
+      while (model.time_at(sys.cycle) < sample_time) @(posedge sys.clk);
+    endtask
+
+    // Weight loader ------------------------------------------------------------------------
+
+    // Write one burst as firmware would and keep the model's shadow in step
+    task load_burst(bit [16:0] addr, bit [127:0] data[$], output bit [1:0] resp,
+                    input bit [15:0] strb[$] = {});
+      bit [1:0] expected;
+      bit full = 1;
+      if (strb.size() == 0) foreach (data[i]) strb.push_back(16'hFFFF);
+      foreach (strb[i]) if (strb[i] != 16'hFFFF) full = 0;
+      axi.write_burst(addr, data, strb, resp);
+      expected = model.axi_response(axi.aw_cycle, addr, data.size(), 3'd4, AXI_BURST_INCR, full);
+      dln_report::check_eq(resp, expected, $sformatf("BRESP of the burst to 0x%05h", addr));
+      model.axi_open(axi.aw_cycle, axi.b_cycle, model.axi_target(addr));
+      if (resp == AXI_RESP_OKAY) model.axi_store(addr, data);
+    endtask
+
+    // A full table of one beam region, word (32 k + e)
+    task load_region(bit [16:0] base, bit [31:0] words[N_SUB][MAX_ELEM]);
+      bit [127:0] data [$];
+      bit [  1:0] resp;
+      for (int k = 0; k < N_SUB; k++) begin
+        for (int e = 0; e < MAX_ELEM; e += 4) begin
+          data.push_back({words[k][e+3], words[k][e+2], words[k][e+1], words[k][e]});
+        end
+      end
+      load_burst(base, data, resp);
+    endtask
+
+    task load_user(int beam, bit [31:0] words[N_SUB][MAX_ELEM]);
+      load_region(AXI_USER_BASE + 17'(AXI_REGION_BYTES * beam), words);
+    endtask
+
+    task load_aux(int aux, bit [31:0] words[N_SUB][MAX_ELEM]);
+      load_region(AXI_AUX_BASE + 17'(AXI_REGION_BYTES * aux), words);
+    endtask
+
+    task load_cal(bit [31:0] words[MAX_ELEM]);
+      bit [127:0] data [$];
+      bit [  1:0] resp;
+      for (int e = 0; e < MAX_ELEM; e += 4)
+        data.push_back({words[e+3], words[e+2], words[e+1], words[e]});
+      load_burst(AXI_CAL_BASE, data, resp);
+    endtask
+
+    // The same weight vector in every subband
+    static function void flat_table(bit [31:0] vector[MAX_ELEM],
+                                    output bit [31:0] words[N_SUB][MAX_ELEM]);
+      for (int k = 0; k < N_SUB; k++) for (int e = 0; e < MAX_ELEM; e++) words[k][e] = vector[e];
+    endfunction
+
+    // Unity on one element, zero elsewhere
+    task load_pass_through(int beam, int elem);
+      bit [31:0] vector[MAX_ELEM];
+      bit [31:0] words[N_SUB][MAX_ELEM];
+      foreach (vector[e]) vector[e] = (e == elem) ? UNITY_Q14 : 0;
+      flat_table(vector, words);
+      load_user(beam, words);
+    endtask
+
+    // Commits ------------------------------------------------------------------------------
+
+    // First frame boundary at least lead samples ahead
+    function longint commit_time(int lead = 256);
+      return (time_now() + lead + 15) & ~64'hF;
+    endfunction
+
+    task commit(bit [31:0] targets, longint commit_time, byte unsigned epoch,
+                output bit [3:0] code);
+      bit [31:0] word = targets | (32'(epoch) << EPOCH_LSB);
+      bit [31:0] status;
+      bit slverr;
+      bit [3:0] expected;
+      write_reg(REG_COMMIT_TIME_LO, commit_time[31:0]);
+      write_reg(REG_COMMIT_TIME_HI, commit_time[63:32]);
+      apb.write(REG_COMMIT, word, slverr);
+      expected = model.commit(apb.done_cycle, word, commit_time);
+      apb.rd(REG_COMMIT_STATUS, status);
+      code = status[3:0];
+      dln_report::check_eq(status[3:0], expected, $sformatf(
+                           "COMMIT_CODE of commit 0x%08h at %0d", word, commit_time));
+      dln_report::check_eq(slverr, expected != CODE_OK, "PSLVERR of the COMMIT write");
+      dln_report::note(
+          $sformatf(
+          "commit targets 0x%03h epoch %0d at time %0d: code %0d", targets, epoch, commit_time, code
+          ));
+    endtask
+
+    // Commit that the test needs accepted
+    task commit_ok(bit [31:0] targets, longint commit_time, byte unsigned epoch);
+      bit [3:0] code;
+      commit(targets, commit_time, epoch, code);
+      void'(dln_report::check(
+          code == CODE_OK, $sformatf("commit of 0x%03h refused with code %0d", targets, code)
+      ));
+    endtask
+
+    function bit [31:0] all_user_targets();
+      return (32'd1 << n_user) - 1;
+    endfunction
+
+    task cancel(bit [31:0] targets, output bit [3:0] code);
+      bit [31:0] status;
+      bit slverr;
+      bit [3:0] expected;
+      apb.write(REG_CANCEL, targets, slverr);
+      expected = model.cancel(apb.done_cycle, targets);
+      apb.rd(REG_COMMIT_STATUS, status);
+      code = status[7:4];
+      dln_report::check_eq(status[7:4], expected, $sformatf("CANCEL_CODE of cancel 0x%03h", targets
+                           ));
+      dln_report::check_eq(slverr, expected != CODE_CANCEL_OK, "PSLVERR of the CANCEL write");
+    endtask
+
+    // Output checks ------------------------------------------------------------------------
+
+    // Match one beam's blocks against the delivery rules, epochs and, where the weights are
+    // flat, the time-domain expected samples. Blocks beyond the horizon are left alone.
+    function void check_beam(int beam, longint horizon, output dln_beam_result_t result);
+      dln_expected_block_t expected[$];
+      int pointer = 0;
+      int previous_gen = -1;
+      real worst_error = 0.0;
+      result = '{default: 0};
+      result.worst_block_db = -300.0;
+      model.advance(sys.cycle);
+      model.expected_blocks(horizon, expected);
+      foreach (beams.blocks[beam][i]) begin
+        dln_block_t block = beams.blocks[beam][i];
+        int found = -1;
+        int skipped = 0;
+        byte unsigned epoch;
+        bit trans;
+        bit disc;
+        real block_error = 0.0;
+        real block_signal = 0.0;
+        bit all_zero = 1;
+        bit zero_expected = 0;
+        bit any_usable = 0;
+        for (int j = pointer; j < expected.size(); j++) begin
+          if (expected[j].kind == BLOCK_DELIVER && expected[j].tag == block.tag) begin
+            found = j;
+            break;
+          end
+        end
+        if (found < 0) begin
+          if (pointer >= expected.size() || block.tag > horizon) break;
+          dln_report::error(
+              $sformatf(
+              "beam %0d delivered block %0d, which the rules do not deliver", beam, block.tag));
+          continue;
+        end
+
+        // Count what was passed over
+        for (int j = pointer; j < found; j++) begin
+          skipped++;
+          if (expected[j].kind == BLOCK_DELIVER) result.skid_drops++;
+          else result.end_drops++;
+        end
+        disc = (expected[found].gen != previous_gen) || (skipped > 0);
+        if (block.disc != disc)
+          dln_report::error(
+              $sformatf(
+              "beam %0d block %0d has DISC=%0b, expected %0b", beam, block.tag, block.disc, disc));
+        model.block_epoch(beam, expected[found].gen, block.tag, epoch, trans);
+        if (block.epoch != epoch || block.trans != trans)
+          dln_report::error($sformatf(
+                            "beam %0d block %0d has EPOCH %0d TRANS %0b, expected %0d %0b",
+                            beam,
+                            block.tag,
+                            block.epoch,
+                            block.trans,
+                            epoch,
+                            trans
+                            ));
+        dln_report::checks++;
+        result.delivered++;
+
+        // Compare the samples
+        for (int s = 0; s < BLOCK_LEN; s++) begin
+          bit usable;
+          bit exact_zero;
+          longint sample_time = block.tag + s;
+          dln_cplx_t y = model.beam_sample(
+              beam, expected[found].gen, sample_time, usable, exact_zero
+          );
+          int index = model.timeline_index(expected[found].gen);
+          longint end_time = model.timelines[index].end_time;
+          if (exact_zero) begin
+            zero_expected = 1;
+            if (block.data[s] != 0) all_zero = 0;
+            continue;
+          end
+          if (!usable) continue;
+          if (end_time != TIME_NONE && sample_time >= end_time - 1 && sample_time <= end_time + 1)
+            continue;
+          any_usable = 1;
+          block_error += (cpx_re(block.data[s]) - y.re) ** 2 + (cpx_im(block.data[s]) - y.im) ** 2;
+          block_signal += y.re ** 2 + y.im ** 2;
+        end
+        if (zero_expected) begin
+          result.zero_blocks++;
+          if (!all_zero)
+            dln_report::error(
+                $sformatf("beam %0d block %0d is not zero under all-zero weights", beam, block.tag
+                ));
+        end
+        if (any_usable) begin
+          result.data_blocks++;
+          result.error_power += block_error;
+          result.signal_power += block_signal;
+          if (block_error > worst_error) begin
+            worst_error = block_error;
+            result.worst_block_tag = block.tag;
+          end
+        end
+        pointer = found + 1;
+        previous_gen = expected[found].gen;
+      end
+
+      // Worst block against the beam's mean block power
+      if (result.data_blocks > 0 && result.signal_power > 0.0)
+        result.worst_block_db = 10.0 * $log10(
+            (worst_error + 1.0e-9) * result.data_blocks / result.signal_power
+        );
+
+      // Everything up to the horizon must have come out
+      begin
+        int missing = 0;
+        int first_missing = -1;
+        for (int j = pointer; j < expected.size(); j++) begin
+          if (expected[j].kind != BLOCK_DELIVER) continue;
+          if (first_missing < 0) first_missing = j;
+          missing++;
+        end
+        if (missing > 0)
+          dln_report::error($sformatf(
+                            "beam %0d never delivered %0d blocks, the first %0d (generation %0d)",
+                            beam,
+                            missing,
+                            expected[first_missing].tag,
+                            expected[first_missing].gen
+                            ));
+      end
+    endfunction
+
+    // Print one block's samples beside the model's
+    function void dump_block(int beam, int generation, longint tag);
+      foreach (beams.blocks[beam][i]) begin
+        if (beams.blocks[beam][i].tag != tag) continue;
+        for (int s = 0; s < BLOCK_LEN; s++) begin
+          bit usable;
+          bit exact_zero;
+          dln_cplx_t y = model.beam_sample(beam, generation, tag + s, usable, exact_zero);
+          bit [31:0] seen = beams.blocks[beam][i].data[s];
+          dln_report::note($sformatf(
+                           "  beam %0d time %0d: seen (%0d, %0d), model (%0.1f, %0.1f)%s",
+                           beam,
+                           tag + s,
+                           cpx_re(
+                               seen
+                           ),
+                           cpx_im(
+                               seen
+                           ),
+                           y.re,
+                           y.im,
+                           usable ? "" : ", not modelled"
+                           ));
+        end
+      end
+    endfunction
+
+    function real error_db(dln_beam_result_t result);
+      if (result.signal_power <= 0.0) return 0.0;
+      return 10.0 * $log10((result.error_power + 1.0e-9) / result.signal_power);
+    endfunction
+
+    // Element-to-beam latency of every delivered beat of a timeline, min and max
+    function void beam_latency(int beam, int generation, output longint lowest,
+                               output longint highest);
+      int index = model.timeline_index(generation);
+      dln_timeline_t timeline = model.timelines[index];
+      int lane = timeline.last_lane;
+      lowest  = 64'sh7FFF_FFFF_FFFF_FFFF;
+      highest = -1;
+      foreach (beams.blocks[beam][i]) begin
+        dln_block_t block = beams.blocks[beam][i];
+        if (block.tag < timeline.sync_time || block.tag >= timeline.end_time) continue;
+        for (int s = 0; s < BLOCK_LEN; s++) begin
+          longint link = timeline.mark_index[lane] + (block.tag + s - timeline.sync_time);
+          longint latency = longint'(block.present_cycle[s]) - longint'(lanes.present_cycle(
+              lane, link
+          ));
+          if (latency < lowest) lowest = latency;
+          if (latency > highest) highest = latency;
+        end
+      end
+    endfunction
+
+    // Horizon for the block check: blocks whose samples were popped long enough ago
+    function longint horizon(int margin = 720);
+      return time_now() - margin;
+    endfunction
+  endclass
+
+  // Test base and registry
+  virtual class dln_test;
+    dln_env env;
+    pure virtual task run();
+  endclass
+
+  virtual class dln_test_creator;
+    pure virtual function dln_test create();
+  endclass
+
+  class dln_test_registry;
+    static dln_test_creator creators[string];
+
+    static function bit add(string name, dln_test_creator creator);
+      creators[name] = creator;
+      return 1;
+    endfunction
+  endclass
+
+endpackage

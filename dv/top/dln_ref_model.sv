@@ -1,0 +1,606 @@
+// Delano-DBF transaction-level reference model
+
+package dln_ref_pkg;
+  import dln_pkg::*;
+  import dln_tb_pkg::*;
+
+  localparam longint TIME_NONE = 64'sh7FFF_FFFF_FFFF_FFFF;
+  localparam longint TIME_FIRST = -64'sh7FFF_FFFF_FFFF_FFFF;
+  localparam int unsigned HISTORY_FRAMES = 15;
+
+  // What the delivery rules make of an output block
+  typedef enum int {
+    BLOCK_INVALID,
+    BLOCK_START,
+    BLOCK_END_DROP,
+    BLOCK_DELIVER
+  } dln_block_class_e;
+
+  // One release of the time base, closed by the next sync pulse
+  typedef struct {
+    int gen;
+    longint sync_time;
+    longint release_cycle;
+    longint mark_index[MAX_ELEM];
+    bit [31:0] lane_en;
+    int last_lane;
+    longint pulse_cycle;
+    longint end_time;
+    longint next_release_cycle;
+  } dln_timeline_t;
+
+  // One accepted commit
+  typedef struct {
+    bit [31:0] targets;
+    longint time_at;
+    byte unsigned epoch;
+    int gen;
+    bit [31:0] mask_copy;
+  } dln_entry_t;
+
+  // Active user weights from a point of the frame stream onward
+  typedef struct {
+    int gen;
+    longint time_at;
+    bit flat;
+    bit zero;
+    bit [31:0] table_words[N_SUB][MAX_ELEM];
+  } dln_weight_era_t;
+
+  typedef struct {
+    int gen;
+    longint time_at;
+    byte unsigned epoch;
+  } dln_epoch_era_t;
+
+  typedef struct {
+    int gen;
+    longint time_at;
+    bit [31:0] cal[MAX_ELEM];
+    bit [31:0] mask;
+  } dln_ingress_era_t;
+
+  // Expected block of one beam, in stream order
+  typedef struct {
+    int gen;
+    longint tag;
+    dln_block_class_e kind;
+  } dln_expected_block_t;
+
+  class dln_ref_model;
+    int n_elem;
+    int n_user;
+    int n_aux;
+    dln_lane_model lanes;
+
+    // Register mirror
+    bit [31:0] lane_en_reg;
+    longint sync_time_reg;
+    bit [31:0] mask_shadow;
+    bit [3:0] commit_code;
+    bit [3:0] cancel_code;
+    bit [3:0] sync_code;
+    bit [31:0] irq_status;
+
+    // Banks
+    bit [31:0] user_table[MAX_USER][2][N_SUB][MAX_ELEM];
+    bit [31:0] aux_table[MAX_AUX][2][N_SUB][MAX_ELEM];
+    bit [31:0] cal_table[2][MAX_ELEM];
+    bit user_bank[MAX_USER];
+    bit aux_bank;
+    bit cal_bank;
+    bit [31:0] mask_active;
+    byte unsigned user_epoch[MAX_USER];
+    byte unsigned aux_epoch;
+    byte unsigned cal_epoch;
+    byte unsigned mask_epoch;
+
+    // Time base
+    dln_timeline_t timelines[$];
+    int gen;
+    bit running;
+    bit aligning;
+    longint pulse_cycle;
+    bit [31:0] armed_lane_en;
+
+    // Commits
+    dln_entry_t pending[$];
+    longint axi_open_from[$];
+    longint axi_open_until[$];
+    bit [31:0] axi_open_target[$];
+
+    // History for the expected outputs
+    dln_weight_era_t weight_eras[MAX_USER][$];
+    dln_epoch_era_t epoch_eras[MAX_USER][$];
+    dln_ingress_era_t ingress_eras[$];
+
+    function new(int n_elem, int n_user, int n_aux, dln_lane_model lanes);
+      this.n_elem = n_elem;
+      this.n_user = n_user;
+      this.n_aux  = n_aux;
+      this.lanes  = lanes;
+      reset();
+    endfunction
+
+    // State after reset and the clearing sweep
+    function void reset();
+      dln_weight_era_t  era;
+      dln_epoch_era_t   epoch_era;
+      dln_ingress_era_t ingress_era;
+      lane_en_reg = (n_elem == 32) ? 32'hFFFF_FFFF : ((32'd1 << n_elem) - 1);
+      sync_time_reg = 0;
+      mask_shadow = 0;
+      commit_code = 0;
+      cancel_code = 0;
+      sync_code = 0;
+      irq_status = 0;
+      for (int b = 0; b < MAX_USER; b++) begin
+        user_bank[b]  = 0;
+        user_epoch[b] = 0;
+        for (int k = 0; k < N_SUB; k++)
+        for (int e = 0; e < MAX_ELEM; e++) begin
+          user_table[b][0][k][e] = 0;
+          user_table[b][1][k][e] = 0;
+        end
+      end
+      for (int a = 0; a < MAX_AUX; a++)
+      for (int k = 0; k < N_SUB; k++)
+      for (int e = 0; e < MAX_ELEM; e++) begin
+        aux_table[a][0][k][e] = 0;
+        aux_table[a][1][k][e] = 0;
+      end
+      for (int e = 0; e < MAX_ELEM; e++) begin
+        cal_table[0][e] = UNITY_Q14;
+        cal_table[1][e] = UNITY_Q14;
+      end
+      aux_bank = 0;
+      cal_bank = 0;
+      mask_active = 0;
+      aux_epoch = 0;
+      cal_epoch = 0;
+      mask_epoch = 0;
+      timelines.delete();
+      gen = 0;
+      running = 0;
+      aligning = 0;
+      pending.delete();
+      axi_open_from.delete();
+      axi_open_until.delete();
+      axi_open_target.delete();
+
+      // Seed the histories with the reset state
+      era.gen = 0;
+      era.time_at = TIME_FIRST;
+      era.flat = 1;
+      era.zero = 1;
+      for (int k = 0; k < N_SUB; k++) for (int e = 0; e < MAX_ELEM; e++) era.table_words[k][e] = 0;
+      epoch_era.gen = 0;
+      epoch_era.time_at = TIME_FIRST;
+      epoch_era.epoch = 0;
+      for (int b = 0; b < MAX_USER; b++) begin
+        weight_eras[b].delete();
+        weight_eras[b].push_back(era);
+        epoch_eras[b].delete();
+        epoch_eras[b].push_back(epoch_era);
+      end
+      ingress_era.gen = 0;
+      ingress_era.time_at = TIME_FIRST;
+      for (int e = 0; e < MAX_ELEM; e++) ingress_era.cal[e] = UNITY_Q14;
+      ingress_era.mask = 0;
+      ingress_eras.delete();
+      ingress_eras.push_back(ingress_era);
+    endfunction
+
+    // Target bits that exist in this build
+    function bit [31:0] target_mask();
+      bit [31:0] mask = (32'd1 << n_user) - 1;
+      mask[TGT_AUX]  = 1'b1;
+      mask[TGT_CAL]  = 1'b1;
+      mask[TGT_MASK] = 1'b1;
+      return mask;
+    endfunction
+
+    function bit [31:0] elem_mask();
+      return (n_elem == 32) ? 32'hFFFF_FFFF : ((32'd1 << n_elem) - 1);
+    endfunction
+
+    // Time base ----------------------------------------------------------------------------
+
+    function bit has_timeline();
+      return timelines.size() > 0;
+    endfunction
+
+    function bit running_at(longint cycle);
+      if (!has_timeline()) return 0;
+      if (cycle < timelines[$].release_cycle) return 0;
+      return cycle < timelines[$].pulse_cycle;
+    endfunction
+
+    // Sample time popped in a cycle of the latest timeline
+    function longint time_at(longint cycle);
+      if (!has_timeline()) return 0;
+      return timelines[$].sync_time + (cycle - timelines[$].release_cycle);
+    endfunction
+
+    function longint cycle_of(longint sample_time);
+      return timelines[$].release_cycle + (sample_time - timelines[$].sync_time);
+    endfunction
+
+    function int timeline_index(int generation);
+      for (int i = timelines.size() - 1; i >= 0; i--) if (timelines[i].gen == generation) return i;
+      return -1;
+    endfunction
+
+    function void sync_pulse(longint cycle);
+      advance(cycle);
+      if (running_at(cycle)) begin
+        longint pulse_time = time_at(cycle);
+        timelines[$].pulse_cycle = cycle;
+        timelines[$].end_time = pulse_time;
+        for (int i = pending.size() - 1; i >= 0; i--) begin
+          if (pending[i].time_at > pulse_time) begin
+            pending.delete(i);
+            sync_code = CODE_SYNC_CANCEL;
+            irq_status[IRQ_SYNC_CANCEL] = 1'b1;
+          end
+        end
+      end
+      running = 0;
+      aligning = 1;
+      pulse_cycle = cycle;
+      armed_lane_en = lane_en_reg & elem_mask();
+    endfunction
+
+    // Release two cycles after the last enabled lane accepted its marked beat
+    function void release_lanes(longint cycle, longint mark_index[MAX_ELEM], int last_lane);
+      dln_timeline_t timeline;
+      advance(cycle);
+      gen++;
+      timeline.gen = gen;
+      timeline.sync_time = sync_time_reg & ~64'hF;
+      timeline.release_cycle = cycle;
+      timeline.mark_index = mark_index;
+      timeline.lane_en = armed_lane_en;
+      timeline.last_lane = last_lane;
+      timeline.pulse_cycle = TIME_NONE;
+      timeline.end_time = TIME_NONE;
+      timeline.next_release_cycle = TIME_NONE;
+      if (timelines.size() > 0) timelines[$].next_release_cycle = cycle;
+      timelines.push_back(timeline);
+      for (int i = pending.size() - 1; i >= 0; i--) begin
+        if (pending[i].gen != gen) begin
+          pending.delete(i);
+          sync_code = CODE_SYNC_CANCEL;
+          irq_status[IRQ_SYNC_CANCEL] = 1'b1;
+        end
+      end
+      running  = 1;
+      aligning = 0;
+    endfunction
+
+    // Commits ------------------------------------------------------------------------------
+
+    function void axi_open(longint from_cycle, longint until_cycle, bit [31:0] target);
+      axi_open_from.push_back(from_cycle);
+      axi_open_until.push_back(until_cycle);
+      axi_open_target.push_back(target);
+    endfunction
+
+    function bit [31:0] open_targets(longint cycle);
+      bit [31:0] open = 0;
+      for (int i = 0; i < axi_open_from.size(); i++)
+      if (cycle >= axi_open_from[i] && cycle <= axi_open_until[i]) open |= axi_open_target[i];
+      return open;
+    endfunction
+
+    function bit [31:0] pending_targets();
+      bit [31:0] targets = 0;
+      foreach (pending[i]) targets |= pending[i].targets;
+      return targets;
+    endfunction
+
+    // Code of a COMMIT write that completes in a cycle; an accepted request becomes pending
+    function bit [3:0] commit(longint cycle, bit [31:0] word, longint commit_time);
+      bit [31:0] targets = word & target_mask();
+      dln_entry_t entry;
+      bit [3:0] code;
+      advance(cycle);
+      sync_code = 0;
+      if (!running_at(cycle)) code = CODE_NO_TIME;
+      else if (targets == 0) code = CODE_NO_TARGET;
+      else if (commit_time[3:0] != 0) code = CODE_UNALIGNED;
+      else if (commit_time < time_at(cycle) + COMMIT_MIN_LEAD) code = CODE_LATE;
+      else if ((targets & pending_targets()) != 0) code = CODE_PENDING;
+      else if ((targets & open_targets(cycle)) != 0) code = CODE_AXI_OPEN;
+      else code = CODE_OK;
+      commit_code = code;
+      if (code != CODE_OK) begin
+        irq_status[IRQ_COMMIT_ERR] = 1'b1;
+        return code;
+      end
+      entry.targets = targets;
+      entry.time_at = commit_time;
+      entry.epoch = word[EPOCH_LSB+:8];
+      entry.gen = gen;
+      entry.mask_copy = mask_shadow & elem_mask();
+      pending.push_back(entry);
+      return code;
+    endfunction
+
+    function bit [3:0] cancel(longint cycle, bit [31:0] word);
+      bit [31:0] targets = word & target_mask();
+      bit any = 0;
+      bit late = 0;
+      advance(cycle);
+      for (int i = pending.size() - 1; i >= 0; i--) begin
+        if ((pending[i].targets & targets) == 0) continue;
+        any = 1;
+        if (running_at(cycle) && time_at(cycle) >= pending[i].time_at) late = 1;
+        else pending.delete(i);
+      end
+      cancel_code = !any ? CODE_CANCEL_NONE : (late ? CODE_CANCEL_LATE : CODE_CANCEL_OK);
+      if (cancel_code != CODE_CANCEL_OK) irq_status[IRQ_CANCEL_ERR] = 1'b1;
+      return cancel_code;
+    endfunction
+
+    // Apply, earliest first, every entry whose time was popped by this cycle
+    function void advance(longint cycle);
+      if (!has_timeline()) return;
+      forever begin
+        int next = -1;
+        for (int i = 0; i < pending.size(); i++) begin
+          if (pending[i].gen != gen || cycle_of(pending[i].time_at) > cycle) continue;
+          if (next < 0 || pending[i].time_at < pending[next].time_at) next = i;
+        end
+        if (next < 0) break;
+        apply(pending[next]);
+        pending.delete(next);
+      end
+    endfunction
+
+    local function void apply(dln_entry_t entry);
+      bit epoch_all = entry.targets[TGT_AUX];
+      if (entry.targets[TGT_CAL] || entry.targets[TGT_MASK]) begin
+        dln_ingress_era_t era = ingress_eras[$];
+        era.gen = entry.gen;
+        era.time_at = entry.time_at;
+        if (entry.targets[TGT_CAL]) begin
+          cal_bank  = !cal_bank;
+          cal_epoch = entry.epoch;
+          for (int e = 0; e < MAX_ELEM; e++) era.cal[e] = cal_table[cal_bank][e];
+        end
+        if (entry.targets[TGT_MASK]) begin
+          mask_active = entry.mask_copy;
+          mask_epoch = entry.epoch;
+          era.mask = entry.mask_copy;
+        end
+        ingress_eras.push_back(era);
+      end
+      if (entry.targets[TGT_AUX]) begin
+        aux_bank  = !aux_bank;
+        aux_epoch = entry.epoch;
+      end
+      for (int b = 0; b < n_user; b++) begin
+        if (entry.targets[b]) begin
+          dln_weight_era_t era;
+          user_bank[b] = !user_bank[b];
+          era.gen = entry.gen;
+          era.time_at = entry.time_at;
+          era.flat = 1;
+          era.zero = 1;
+          for (int k = 0; k < N_SUB; k++)
+          for (int e = 0; e < MAX_ELEM; e++) begin
+            era.table_words[k][e] = (e < n_elem) ? user_table[b][user_bank[b]][k][e] : 0;
+            if (era.table_words[k][e] != era.table_words[0][e]) era.flat = 0;
+            if (era.table_words[k][e] != 0) era.zero = 0;
+          end
+          weight_eras[b].push_back(era);
+        end
+        if (entry.targets[b] || epoch_all) begin
+          dln_epoch_era_t epoch_era;
+          user_epoch[b] = entry.epoch;
+          epoch_era.gen = entry.gen;
+          epoch_era.time_at = entry.time_at;
+          epoch_era.epoch = entry.epoch;
+          epoch_eras[b].push_back(epoch_era);
+        end
+      end
+    endfunction
+
+    // Weight loader ------------------------------------------------------------------------
+
+    // Target bit of a loader address, zero outside the map
+    function bit [31:0] axi_target(bit [16:0] addr);
+      int region = int'(addr[16:12]);
+      if (addr >= AXI_CAL_BASE)
+        return (addr < AXI_CAL_BASE + AXI_REGION_BYTES) ? (32'd1 << TGT_CAL) : 0;
+      if (addr >= AXI_AUX_BASE) return (region - 8 < n_aux) ? (32'd1 << TGT_AUX) : 0;
+      return (region < n_user) ? (32'd1 << region) : 0;
+    endfunction
+
+    // Expected response of a write burst whose address is accepted in a cycle
+    function bit [1:0] axi_response(longint cycle, bit [16:0] addr, int beats, bit [2:0] size,
+                                    bit [1:0] burst, bit strobes_full);
+      bit [31:0] first = axi_target(addr);
+      longint last_byte = longint'(addr) + longint'(beats) * (longint'(1) << size) - 1;
+      bit [31:0] last = (last_byte < 32'h20000) ? axi_target(17'(last_byte)) : 0;
+      advance(cycle);
+      if (first == 0 || last == 0 || (addr >> 12) != (last_byte >> 12)) return AXI_RESP_DECERR;
+      if (burst != AXI_BURST_INCR || size != 3'd4 || addr[3:0] != 0) return AXI_RESP_SLVERR;
+      if ((first & pending_targets()) != 0) return AXI_RESP_SLVERR;
+      if (!strobes_full) return AXI_RESP_SLVERR;
+      return AXI_RESP_OKAY;
+    endfunction
+
+    // Store an accepted burst in the shadow bank
+    function void axi_store(bit [16:0] addr, bit [127:0] data[$]);
+      for (int beat = 0; beat < data.size(); beat++) begin
+        for (int word = 0; word < 4; word++) begin
+          int byte_addr = int'(addr) + 16 * beat + 4 * word;
+          int offset = (byte_addr % AXI_REGION_BYTES) / 4;
+          int k = offset / 32;
+          int e = offset % 32;
+          bit [31:0] value = data[beat][32*word+:32];
+          if (e >= n_elem) continue;
+          if (byte_addr >= AXI_CAL_BASE) begin
+            if (offset < MAX_ELEM) cal_table[!cal_bank][offset] = value;
+          end else if (byte_addr >= AXI_AUX_BASE) begin
+            aux_table[(byte_addr-AXI_AUX_BASE)/AXI_REGION_BYTES][!aux_bank][k][e] = value;
+          end else begin
+            int b = byte_addr / AXI_REGION_BYTES;
+            user_table[b][!user_bank[b]][k][e] = value;
+          end
+        end
+      end
+    endfunction
+
+    // Expected outputs ---------------------------------------------------------------------
+
+    // Stream order of two points (generation, frame tag or sample time)
+    static function bit not_after(int gen_a, longint time_a, int gen_b, longint time_b);
+      return (gen_a < gen_b) || (gen_a == gen_b && time_a <= time_b);
+    endfunction
+
+    function int weight_era_at(int beam, int generation, longint tag);
+      for (int i = weight_eras[beam].size() - 1; i >= 0; i--)
+      if (not_after(weight_eras[beam][i].gen, weight_eras[beam][i].time_at, generation, tag))
+        return i;
+      return 0;
+    endfunction
+
+    function int epoch_era_at(int beam, int generation, longint tag);
+      for (int i = epoch_eras[beam].size() - 1; i >= 0; i--)
+      if (not_after(epoch_eras[beam][i].gen, epoch_eras[beam][i].time_at, generation, tag))
+        return i;
+      return 0;
+    endfunction
+
+    function int ingress_era_at(int generation, longint sample_time);
+      for (int i = ingress_eras.size() - 1; i >= 0; i--)
+      if (not_after(ingress_eras[i].gen, ingress_eras[i].time_at, generation, sample_time))
+        return i;
+      return 0;
+    endfunction
+
+    // Epoch and TRANS of block tag of a beam
+    function void block_epoch(int beam, int generation, longint tag, output byte unsigned epoch,
+                              output bit trans);
+      int first = epoch_era_at(beam, generation, tag);
+      int last = epoch_era_at(beam, generation, tag + 16 * HISTORY_FRAMES);
+      epoch = epoch_eras[beam][first].epoch;
+      trans = last != first;
+    endfunction
+
+    // Valid frames of a timeline, and the fill frames that follow it (-1 while running)
+    function void frame_counts(int index, output longint valid_frames, output longint fill_frames);
+      dln_timeline_t timeline = timelines[index];
+      if (timeline.pulse_cycle == TIME_NONE) begin
+        valid_frames = -1;
+        fill_frames  = -1;
+        return;
+      end
+      valid_frames = ((timeline.end_time - timeline.sync_time) >> 4) + 1;
+      if (timeline.next_release_cycle == TIME_NONE) begin
+        fill_frames = -1;
+        return;
+      end
+      fill_frames = ((timeline.sync_time + timeline.next_release_cycle - 1 - timeline.release_cycle) >> 4) -
+          ((timeline.end_time) >> 4);
+    endfunction
+
+    function dln_block_class_e block_class(int index, longint tag);
+      longint valid_frames;
+      longint fill_frames;
+      longint frame = (tag - timelines[index].sync_time) >> 4;
+      frame_counts(index, valid_frames, fill_frames);
+      if (frame < 0 || (valid_frames >= 0 && frame >= valid_frames)) return BLOCK_INVALID;
+      if (frame < HISTORY_FRAMES) return BLOCK_START;
+      if (valid_frames >= 0 && fill_frames >= 0 &&
+          (valid_frames - 1 - frame) + fill_frames < HISTORY_FRAMES)
+        return BLOCK_END_DROP;
+      return BLOCK_DELIVER;
+    endfunction
+
+    // Blocks of every timeline up to a horizon (a sample time of the latest timeline)
+    function void expected_blocks(longint horizon, ref dln_expected_block_t blocks[$]);
+      blocks.delete();
+      for (int i = 0; i < timelines.size(); i++) begin
+        longint valid_frames;
+        longint fill_frames;
+        longint last_tag;
+        frame_counts(i, valid_frames, fill_frames);
+        last_tag = (valid_frames >= 0) ? timelines[i].sync_time + 16 * (valid_frames - 1) : horizon;
+        if (i == timelines.size() - 1 && last_tag > horizon) last_tag = horizon;
+        for (longint tag = timelines[i].sync_time; tag <= last_tag; tag += 16) begin
+          dln_expected_block_t block;
+          block.gen  = timelines[i].gen;
+          block.tag  = tag;
+          block.kind = block_class(i, tag);
+          if (block.kind == BLOCK_START || block.kind == BLOCK_INVALID) continue;
+          blocks.push_back(block);
+        end
+      end
+    endfunction
+
+    // Calibrated, masked sample of one element; zero for a gap, a disabled lane or after a pulse
+    function bit [31:0] element_sample(int elem, int generation, longint sample_time);
+      int index = timeline_index(generation);
+      dln_timeline_t timeline;
+      dln_ingress_era_t era;
+      longint link_index;
+      bit [31:0] x;
+      bit [31:0] c;
+      longint re;
+      longint im;
+      if (index < 0) return 0;
+      timeline = timelines[index];
+      if (sample_time < timeline.sync_time || sample_time >= timeline.end_time) return 0;
+      if (!timeline.lane_en[elem]) return 0;
+      link_index = timeline.mark_index[elem] + (sample_time - timeline.sync_time);
+      if (!lanes.accepted(elem, link_index)) return 0;
+      era = ingress_eras[ingress_era_at(generation, sample_time)];
+      if (era.mask[elem]) return 0;
+      x  = lanes.samples[elem][link_index];
+      c  = era.cal[elem];
+      re = longint'(cpx_re(x)) * cpx_re(c) - longint'(cpx_im(x)) * cpx_im(c);
+      im = longint'(cpx_re(x)) * cpx_im(c) + longint'(cpx_im(x)) * cpx_re(c);
+      return cpx_pack(int'(sat16((re + 8192) >>> 14)), int'(sat16((im + 8192) >>> 14)));
+    endfunction
+
+    // Expected beam output where the block uses one flat weight table; usable is low otherwise
+    function dln_cplx_t beam_sample(int beam, int generation, longint sample_time,
+                                    output bit usable, output bit exact_zero);
+      dln_cplx_t y;
+      longint tag = sample_time & ~64'hF;
+      int first = weight_era_at(beam, generation, tag);
+      int last = weight_era_at(beam, generation, tag + 16 * HISTORY_FRAMES);
+      y.re = 0.0;
+      y.im = 0.0;
+      usable = (first == last) && weight_eras[beam][first].flat;
+      exact_zero = usable && weight_eras[beam][first].zero;
+      if (!usable || exact_zero) return y;
+      for (int e = 0; e < n_elem; e++) begin
+        bit [31:0] w = weight_eras[beam][first].table_words[0][e];
+        bit [31:0] x;
+        real wr;
+        real wi;
+        real xr;
+        real xi;
+        if (w == 0) continue;
+        x  = element_sample(e, generation, sample_time);
+        wr = real'(cpx_re(w)) / 16384.0;
+        wi = real'(cpx_im(w)) / 16384.0;
+        xr = real'(cpx_re(x));
+        xi = real'(cpx_im(x));
+        y.re += wr * xr - wi * xi;
+        y.im += wr * xi + wi * xr;
+      end
+
+      // Clip as the 16-bit output does
+      y.re = (y.re > 32767.0) ? 32767.0 : ((y.re < -32768.0) ? -32768.0 : y.re);
+      y.im = (y.im > 32767.0) ? 32767.0 : ((y.im < -32768.0) ? -32768.0 : y.im);
+      return y;
+    endfunction
+  endclass
+
+endpackage

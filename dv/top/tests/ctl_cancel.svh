@@ -1,0 +1,107 @@
+// Cancels of multi-target commits, before and after T
+
+class ctl_cancel extends ctl_base;
+  // Cancel one target of an entry so that the write completes at T + 4, while its weights
+  // cannot have applied yet (frame T ends at T + 15); the entry must stay and apply whole
+  task late_cancel(bit [31:0] named, bit [31:0] entry, longint commit_time, string what);
+    bit [3:0] code;
+    bit slverr;
+    longint done_time;
+    bit [31:0] value;
+    timed_cancel(named, env.model.cycle_of(commit_time + 4), code, slverr, done_time);
+    env.read_reg(REG_PENDING, value);
+    dln_report::note(
+        $sformatf(
+        "cancel %s completed at TIME %0d, T = %0d: code %0d", what, done_time, commit_time, code));
+    if (done_time >= commit_time && done_time <= commit_time + 8) begin
+      dln_report::check_eq(code, CODE_CANCEL_LATE, {"code of the cancel of ", what, " after T"});
+      dln_report::check_eq(slverr, 1, {"PSLVERR of the cancel of ", what, " after T"});
+      dln_report::check_eq(value, entry, {"PENDING right after the cancel of ", what});
+    end else begin
+      dln_report::error($sformatf(
+                        "cancel of %s completed at TIME %0d, outside T to T + 8", what, done_time));
+    end
+    env.model.advance(longint'(env.apb.done_cycle));
+    expect_irq(32'(1) << IRQ_CANCEL_ERR, {"cancel of ", what, " after T"});
+  endtask
+
+  virtual task run();
+    bit [3:0] code;
+    bit slverr;
+    bit [31:0] value;
+    bit [31:0] multi = 32'h2 | 32'h8 | (32'd1 << TGT_AUX);
+    bit [31:0] late_pair = 32'h1 | (32'd1 << TGT_CAL);
+    longint multi_time;
+    longint late_time;
+    longint mask_time;
+    longint done_time;
+    ctl_state_t earlier;
+    real worst_db;
+
+    if (env.n_user < 4) begin
+      dln_report::error("ctl_cancel needs four user beams (large build)");
+      return;
+    end
+    dln_report::note("ctl_cancel: bring-up");
+    run_pass_through(24000);
+
+    // Load shadows that the cancelled entry would have brought live
+    load_element(1, 13);
+    load_element(3, 15);
+    load_aux_set(4);
+
+    // Cancel the auxiliary set out of {1, 3, aux}, which cancels the whole entry
+    dln_report::note("ctl_cancel: cancel the auxiliary set out of {1, 3, aux}");
+    read_state(earlier);
+    multi_time = env.commit_time(1500);
+    env.commit_ok(multi, multi_time, 8'd2);
+    expect_reg(REG_PENDING, multi, "PENDING after the three-target commit");
+    env.cancel(32'd1 << TGT_AUX, code);
+    dln_report::check_eq(code, CODE_CANCEL_OK, "code of the partial cancel");
+    expect_state(earlier, "after the partial cancel");
+
+    // Cancel with nothing pending
+    dln_report::note("ctl_cancel: cancel with nothing pending");
+    env.cancel(32'h1, code);
+    dln_report::check_eq(code, CODE_CANCEL_NONE, "code of the cancel with nothing pending");
+    expect_irq(32'(1) << IRQ_CANCEL_ERR, "cancel with nothing pending");
+    env.wait_time(multi_time + 16 * 40);
+    expect_state(earlier, "after the cancelled entry's T");
+
+    // Cancel {cal} of a {0, cal} entry after T
+    dln_report::note("ctl_cancel: cancel {cal} after T of {0, cal}");
+    load_element(0, 16);
+    load_cal_one(1, 32'h0000_2000);
+    late_time = env.commit_time(600);
+    env.commit_ok(late_pair, late_time, 8'd3);
+
+    // Measure the CANCEL write on a target with nothing pending, then aim at T + 4
+    timed_cancel(32'h4, longint'(env.cycle()) + 4, code, slverr, done_time);
+    dln_report::check_eq(code, CODE_CANCEL_NONE, "code of the probe cancel");
+    late_cancel(32'd1 << TGT_CAL, late_pair, late_time, "{cal} of {0, cal}");
+
+    // Cancel {2} of a {2, mask} entry after T
+    dln_report::note("ctl_cancel: cancel {2} after T of {2, mask}");
+    load_element(2, 18);
+    env.write_reg(REG_MASK_SHADOW, 32'd1 << 25);
+    mask_time = env.commit_time(600);
+    env.commit_ok(32'h4 | (32'd1 << TGT_MASK), mask_time, 8'd4);
+    late_cancel(32'h4, 32'h4 | (32'd1 << TGT_MASK), mask_time, "{2} of {2, mask}");
+    dln_report::measure("cancel_write_cycles", real'(cancel_latency));
+
+    // Check that every target of both entries applied
+    env.wait_time(mask_time + 16 * 80);
+    env.wait_cycles(800);
+    env.read_reg(REG_EPOCH_OTHER, value);
+    dln_report::check_eq(value[23:8], 16'h0403,
+                         "mask and calibration epochs after the late cancels");
+    env.read_reg(REG_EPOCH_USER, value);
+    dln_report::check_eq(value[23:0], 24'h040103, "user epochs after the late cancels");
+    expect_reg(REG_MASK_ACTIVE, 32'd1 << 25, "MASK_ACTIVE after the late cancel");
+    expect_reg(REG_PENDING, 0, "PENDING at the end");
+    check_outputs("cancel_error_db", worst_db);
+    check_epoch_regs("after the cancels");
+  endtask
+endclass
+
+`DLN_TEST(ctl_cancel)

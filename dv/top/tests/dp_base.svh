@@ -1,0 +1,176 @@
+// Data-path scenario shared by the dp tests
+
+virtual class dp_base extends dln_test;
+  real noise_rms = 8230.0;
+  longint sync_time = 64'h0000_0001_FFFF_F000;
+  int mark_at = 64;
+  int selected[MAX_USER];
+
+  // Reset, fill the lanes with noise and mark one beat on every lane; the margin keeps the
+  // link running through the drain and the counter reads at the end
+  task bring_up(int samples);
+    env.lanes.resize(samples + 6000);
+    env.lanes.fill_all_noise(noise_rms, env.rng);
+    env.lanes.mark_all(mark_at);
+    env.reset();
+    env.wait_init();
+    check_identity();
+    env.set_sync_time(sync_time);
+  endtask
+
+  task check_identity();
+    bit [31:0] value;
+    env.read_reg(REG_ID, value);
+    dln_report::check_eq(value, ID_VALUE, "ID");
+    env.read_reg(REG_BUILD, value);
+    dln_report::check_eq(value, {8'd32, 8'(env.n_aux), 8'(env.n_user), 8'(env.n_elem)}, "BUILD");
+  endtask
+
+  // Arm alignment, then start the link so that every marked beat follows the pulse
+  task align();
+    bit [31:0] status;
+    env.pulse_sync();
+    env.lanes.start();
+    env.wait_running();
+    env.wait_cycles(4);
+    env.read_reg(REG_STATUS, status);
+    dln_report::check_eq(status[STATUS_RUNNING], 1, "STATUS.RUNNING after release");
+    dln_report::check_eq(status[7:4], 4'(env.model.gen), "STATUS.GEN after release");
+    check_time();
+  endtask
+
+  // TIME_LO must read a time of the access, TIME_HI the latched high word
+  task check_time();
+    bit [31:0] low;
+    bit [31:0] high;
+    longint first;
+    longint last;
+    longint seen;
+    env.read_reg(REG_TIME_LO, low);
+    first = env.model.time_at(env.apb.setup_cycle);
+    last  = env.model.time_at(env.apb.done_cycle);
+    env.read_reg(REG_TIME_HI, high);
+    seen = {high, low};
+    void'(dln_report::check(
+        seen >= first && seen <= last,
+        $sformatf(
+            "TIME read %0d, expected %0d to %0d", seen, first, last)
+    ));
+  endtask
+
+  // Beam u takes element selected[u] with unity weight in every subband
+  task load_pass_through();
+    for (int b = 0; b < env.n_user; b++) env.load_pass_through(b, selected[b]);
+  endtask
+
+  // Weights of norm one half on every element, the same in every subband, so that the sum
+  // of noise at the test level rarely clips
+  task load_combination(int beam);
+    bit [31:0] vector[MAX_ELEM];
+    bit [31:0] words[N_SUB][MAX_ELEM];
+    real scale = 0.5 / $sqrt(real'(env.n_elem));
+    foreach (vector[e]) begin
+      real phase = 2.0 * 3.141592653589793 * env.rng.uniform();
+      vector[e] = (e < env.n_elem) ? weight_q14(scale * $cos(phase), scale * $sin(phase)) : 0;
+    end
+    dln_env::flat_table(vector, words);
+    env.load_user(beam, words);
+  endtask
+
+  task all_ready();
+    for (int b = 0; b < env.n_user; b++) env.beams.set_stalls(b, 100);
+  endtask
+
+  // Check every beam's blocks and report the reconstruction error
+  task check_outputs(string label, output real worst_db);
+    longint horizon = env.horizon();
+    worst_db = -300.0;
+    for (int b = 0; b < env.n_user; b++) begin
+      dln_beam_result_t result;
+      real db;
+      env.check_beam(b, horizon, result);
+      db = env.error_db(result);
+      dln_report::note($sformatf(
+                       "beam %0d: %0d blocks, %0d checked, %0d zero, skid drops %0d, end drops %0d, error %0.1f dB, worst block %0d at %0.1f dB",
+                       b,
+                       result.delivered,
+                       result.data_blocks,
+                       result.zero_blocks,
+                       result.skid_drops,
+                       result.end_drops,
+                       db,
+                       result.worst_block_tag,
+                       result.worst_block_db
+                       ));
+      void'(dln_report::check(result.delivered > 0, $sformatf("beam %0d delivered nothing", b)));
+      if (result.data_blocks > 0) begin
+        void'(dln_report::check(
+            db <= -60.0, $sformatf("beam %0d error %0.1f dB above -60 dB", b, db)
+        ));
+        if (result.worst_block_db > -50.0) env.dump_block(b, env.model.gen, result.worst_block_tag);
+        void'(dln_report::check(
+            result.worst_block_db <= -50.0,
+            $sformatf(
+                "beam %0d block %0d error %0.1f dB",
+                b,
+                result.worst_block_tag,
+                result.worst_block_db)
+        ));
+        if (db > worst_db) worst_db = db;
+      end
+    end
+    if (worst_db > -300.0) dln_report::measure(label, worst_db);
+  endtask
+
+  // Latency of every always-ready beam in one generation; all must agree
+  task check_latency(int generation, string label, output longint latency,
+                     input bit [MAX_USER-1:0] beam_mask = '1);
+    latency = -1;
+    for (int b = 0; b < env.n_user; b++) begin
+      longint lowest;
+      longint highest;
+      if (env.beams.ready_percent[b] < 100 || !beam_mask[b]) continue;
+      env.beam_latency(b, generation, lowest, highest);
+      if (highest < 0) continue;
+      void'(dln_report::check(
+          lowest == highest,
+          $sformatf(
+              "beam %0d latency varies from %0d to %0d cycles", b, lowest, highest)
+      ));
+      void'(dln_report::check(
+          highest <= 512, $sformatf("beam %0d latency %0d cycles", b, highest)
+      ));
+      if (latency < 0) latency = highest;
+      else
+        void'(dln_report::check(
+            latency == highest,
+            $sformatf(
+                "beam %0d latency %0d differs from %0d", b, highest, latency)
+        ));
+    end
+    void'(dln_report::check(latency >= 0, "no latency measured"));
+    if (latency >= 0) dln_report::measure(label, real'(latency));
+  endtask
+
+  // No lane counted an error and every beat was taken
+  task check_clean_lanes(bit gaps_allowed = 0);
+    bit [31:0] value;
+    for (int e = 0; e < env.n_elem; e++) begin
+      env.read_reg(env.lane_reg(REG_UNDERRUNS, e), value);
+      dln_report::check_eq(value, 0, $sformatf("UNDERRUNS[%0d]", e));
+      env.read_reg(env.lane_reg(REG_OVERRUNS, e), value);
+      dln_report::check_eq(value, 0, $sformatf("OVERRUNS[%0d]", e));
+      if (!gaps_allowed) begin
+        env.read_reg(env.lane_reg(REG_GAPS, e), value);
+        dln_report::check_eq(value, 0, $sformatf("GAPS[%0d]", e));
+      end
+    end
+    dln_report::check_eq(env.lanes.refused_total(), 0, "beats refused by the lanes");
+  endtask
+
+  task read_out_drop(int beam, output int count);
+    bit [31:0] value;
+    env.read_reg(REG_OUT_DROP + 12'(4 * beam), value);
+    count = int'(value);
+  endtask
+endclass

@@ -1,0 +1,47 @@
+// Top-level test registry
+//
+// To add a test, write dv/top/tests/<name>.svh holding a class <name> that extends dln_test
+// (or dp_base) and defines task run(), end that file with `DLN_TEST(<name>), and add one
+// `include line for it below. Run it with make top CFG=<large|small> TEST=<name> and list it
+// in dv/top/tests.list. The test reaches the bus models, the reference model and the
+// firmware helpers through env.
+
+`define DLN_TEST(name) \
+  class name``_creator extends dln_test_creator; \
+    virtual function dln_test create(); \
+      name test = new(); \
+      return test; \
+    endfunction \
+  endclass \
+  initial begin : name``_registration \
+    automatic name``_creator creator = new(); \
+    void'(dln_test_registry::add(`"name`", creator)); \
+  end
+
+// Shared data-path scenario
+`include "dp_base.svh"
+
+// Data-path tests
+`include "dp_smoke.svh"
+`include "dp_passthru.svh"
+`include "dp_stall.svh"
+`include "dp_gaps.svh"
+`include "dp_skew.svh"
+`include "dp_reset.svh"
+`include "dp_resync.svh"
+`include "dp_calmask.svh"
+
+// Control-path tests
+`include "ctl_base.svh"
+`include "ctl_axi_refuse.svh"
+`include "ctl_axi_read.svh"
+`include "ctl_commit_refuse.svh"
+`include "ctl_commit_lead.svh"
+`include "ctl_repoint.svh"
+`include "ctl_mask.svh"
+`include "ctl_axi_open.svh"
+`include "ctl_cancel.svh"
+`include "ctl_resync.svh"
+`include "ctl_resync_fast.svh"
+`include "ctl_regs.svh"
+`include "ctl_steer.svh"
