@@ -16,7 +16,7 @@ VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS   := $(sort $(basename $(notdir $(wildcard dv/top/tests/*.cfg))))
 
-.PHONY: all lint elab test unit top proto clean FORCE
+.PHONY: all lint elab test unit top proto synth clean FORCE
 
 CFG         ?= large
 TEST        ?= smoke
@@ -40,6 +40,10 @@ elab:
 	mkdir -p $(BUILD)/elab
 	bash syn/elab.sh $(RTL_LARGE) large $(BUILD)/elab
 	bash syn/elab.sh $(RTL_SMALL) small $(BUILD)/elab
+
+# Unit synthesis and static timing of the large build (SYNTH_UNITS="a b" picks units)
+synth:
+	bash syn/synth.sh $(BUILD)/synth
 
 # Unit testbench: dv/unit/<name>/files.f, optional prep.py before and check.py after the run
 unit-%: FORCE

@@ -279,32 +279,53 @@ weight (complex Q4.12) for auxiliary beam ``a`` and ``AUX_SEL`` the beam's selec
 
 A cycle of a valid frame in which either lane of the beam clips counts one canceller
 saturation for the beam. ``ENABLE`` and ``AUX_SEL`` are sampled at each frame start, so a
-whole frame uses one setting. While a beam's
-``ADAPT_CTRL.ENABLE`` is low, and for every subband whose solution has been zeroed, the
-canceller weights are zero and ``Y = B``. The adaptive solver that supplies ``v`` is not
-in this release, so every user beam's canceller weights stay zero and ``Y = B``.
+whole frame uses one setting. While a beam's ``ADAPT_CTRL.ENABLE`` is low, and for every
+subband whose solution has been zeroed, the canceller weights are zero and ``Y = B``. The
+solver supplies ``v`` (see Adaptive cancellation).
 
 Adaptive cancellation
 ---------------------
 
-The snapshot unit and the QRD-RLS solver that adapt the canceller weights are not in this
-release. The rules below are the ones they will follow, so that you can plan firmware and
-tests around them.
+Each user beam ``u`` has an adaptive canceller in every subband ``k``, problem
+``(u, k)``. The solver minimizes the exponentially weighted power of the canceller output
+``Y[u,k,m]`` over the auxiliary beams selected by ``AUX_SEL``, by QRD-RLS, and posts new
+canceller weights for a beam every 64 rounds.
 
-* Problem ``(u, k)`` is user beam ``u`` in subband ``k``. The solver runs a 1024-cycle
-  round and updates every problem once per round, 450,000 updates per problem per
-  second.
-* Each problem takes one snapshot per round of 64 frames, from a frame chosen
-  pseudo-randomly within that round, and the solver uses it in the next round. A fixed
-  snapshot interval would alias two CW interferers whose frequency difference is a
-  multiple of 450 kHz into one, and the solver would then cancel only their sum.
-* A snapshot from an invalid frame, or with a saturated main or auxiliary sample, is
-  skipped and leaves the problem's state unchanged for that round.
-* The forgetting factor of beam ``u`` is ``1 - 2^-LAMBDA_SHIFT``. A beam reset restarts
-  each problem from ``R = sqrt(delta) I`` and ``z = 0`` and zeroes every subband of the
-  beam until that subband takes a solution computed after the reset.
-* A switch of the auxiliary set resets every user beam whose ``AUX_SEL`` is not empty, on
-  the frame of the switch.
+* The solver runs a 1024-cycle round and updates every problem once per round, 450,000
+  updates per problem per second.
+* Each problem takes one snapshot (its main beam sample and the auxiliary beam samples of
+  its subband) per round of 64 frames, from a frame chosen pseudo-randomly within that
+  round, and the solver uses it in the next round. A fixed snapshot interval would alias
+  two CW interferers whose frequency difference is a multiple of 450 kHz into one, and the
+  solver would then cancel only their sum.
+* Snapshot samples are shifted right by ``INPUT_SHIFT`` with rounding before the solver.
+  Auxiliary beams not in ``AUX_SEL`` are forced to zero.
+* A snapshot from an invalid frame, or with a saturated main or selected auxiliary sample,
+  is skipped, leaves the problem's state unchanged for that round and counts in
+  ``SKIPS``. So does a snapshot that a problem lacks in a round, which happens only around
+  a reset of the block or a re-sync. Snapshots discarded while a beam waits for its
+  restart after an adapt reset are not counted.
+* The forgetting factor of beam ``u`` is ``1 - 2^-LAMBDA_SHIFT``, with ``LAMBDA_SHIFT``
+  from 6 to 12 (other values are clamped).
+* Beam ``u`` posts in rounds ``16 u`` to ``16 u + 15`` of every 64, from two problems per
+  round. Every subband whose selected diagonal is at least ``R_FLOOR`` gets new weights,
+  the others are held and count in ``HELD``. The posted subbands switch together at a
+  frame start, and ``POSTS`` counts the post.
+* A CORDIC overflow faults its problem, sets ``SOLVER_STATUS.FAULT`` and
+  ``IRQ_STATUS.SOLVER_FAULT``, and counts in ``FAULTS``. A post window that saw a fault or
+  a skipped snapshot of the beam does not post, so the beam's weights freeze until it is
+  reset.
+* An adapt reset (``ADAPT_CTRL.RESET``) zeroes every canceller weight of the beam from the
+  reset frame on, so ``Y = B``, and restarts each problem from ``R = sqrt(delta) I`` and
+  ``z = 0`` with snapshots taken at or after the reset frame. The reset frame is the first
+  frame whose tag is at least ``TIME - 52`` in the large build (``TIME - 50`` in the small
+  build), with ``TIME`` the sample time of the cycle in which the write completes.
+  ``AUX_SEL`` and the fault are taken at the reset. A subband stays zeroed until it takes
+  a solution computed after the reset, and a post that has not switched by the reset
+  frame is dropped, though ``POSTS`` has counted it.
+* A commit that switches the auxiliary set resets, in the same way, every user beam whose
+  ``AUX_SEL`` is not empty when the switching frame starts. The switching frame is the
+  reset frame. Mask and calibration commits do not reset.
 
 Accuracy
 --------
@@ -681,7 +702,8 @@ saturate at all ones and clear on read.
      - 0
      - Sticky: 0 ``COMMIT_ERR``, 1 ``CANCEL_ERR``, 2 ``SYNC_CANCEL``, 3 ``ALIGN_FAIL``, 4
        ``LINK_DROP``, 5 ``LANE_ERR`` (underrun or overrun after release), 6
-       ``COMB_SAT``, 7 ``CANC_SAT``, 8 ``OUT_DROP``, 9 ``AXI_ERR`` (refused burst)
+       ``COMB_SAT``, 7 ``CANC_SAT``, 8 ``OUT_DROP``, 9 ``AXI_ERR`` (refused burst), 10
+       ``SOLVER_FAULT``
    * - 0x054
      - ``IRQ_ENABLE``
      - RW
@@ -691,8 +713,25 @@ saturate at all ones and clear on read.
      - ``ADAPT_CTRL[b]``
      - RW
      - 0
-     - Per user beam: 0 ``ENABLE``, 7:4 ``LAMBDA_SHIFT``, 11:8 ``INPUT_SHIFT``,
+     - Per user beam: 0 ``ENABLE``, 1 ``RESET`` (writing 1 requests an adapt reset of
+       the beam, reads 0), 7:4 ``LAMBDA_SHIFT``, 11:8 ``INPUT_SHIFT``,
        ``16 + N_AUX - 1``:16 ``AUX_SEL``
+   * - 0x0A0
+     - ``DELTA``
+     - RW
+     - 0x400
+     - 25:0 square root of the diagonal loading, in units of 2^-8 of a snapshot LSB
+   * - 0x0A4
+     - ``R_FLOOR``
+     - RW
+     - 0x800
+     - 25:0 smallest diagonal that is inverted, same units; a subband with a smaller
+       selected diagonal is held
+   * - 0x0B0 + 4 u
+     - ``SOLVER_STATUS[u]``
+     - RO
+     - 0
+     - 0 ``FAULT``: a problem of user beam ``u`` is faulted, cleared by the beam's reset
    * - 0x100 + 4 b
      - ``COMB_SAT[b]``
      - RC
@@ -708,6 +747,26 @@ saturate at all ones and clear on read.
      - RC
      - 0
      - Dropped output blocks of user beam ``u``
+   * - 0x160 + 4 u
+     - ``SKIPS[u]``
+     - RC
+     - 0
+     - Skipped snapshots of user beam ``u``
+   * - 0x170 + 4 u
+     - ``FAULTS[u]``
+     - RC
+     - 0
+     - Problems of user beam ``u`` that became faulted
+   * - 0x180 + 4 u
+     - ``HELD[u]``
+     - RC
+     - 0
+     - Subbands of user beam ``u`` held at a back-substitution
+   * - 0x190 + 4 u
+     - ``POSTS[u]``
+     - RC
+     - 0
+     - Weight posts of user beam ``u``
    * - 0x200 + 16 e
      - ``GAPS[e]``
      - RC

@@ -31,6 +31,7 @@ module dln_canc
     input  logic     [USER_W-1:0] qrd_canc_post_beam,
     input  logic     [ N_SUB-1:0] qrd_canc_post_mask,
     input  logic     [N_USER-1:0] qrd_canc_zero,
+    input  logic     [N_USER-1:0] top_canc_zero,
     output logic     [N_USER-1:0] canc_qrd_flip,
     output logic     [N_USER-1:0] canc_wbank_sat,
 
@@ -71,7 +72,9 @@ module dln_canc
 
   logic                                             frame_start;
   logic        [N_USER-1:0]                         post_new;
+  logic        [N_USER-1:0]                         post_take;
   logic        [N_USER-1:0]                         post_apply;
+  logic        [N_USER-1:0]                         zero_req;
   logic        [N_USER-1:0]                         zero_apply;
   logic        [N_USER-1:0]                         post_pend_q;
   logic        [N_USER-1:0][  N_SUB-1:0]            post_mask_q;
@@ -103,19 +106,24 @@ module dln_canc
   dln_cpx_t    [N_USER-1:0][ N_LANE-1:0]            beam_out_q;
   logic        [N_USER-1:0][ N_LANE-1:0]            clip_out_q;
 
-  // Decode solver requests against the frame that starts at the input
+  // Decode requests against the frame that starts at the input. A restart zero
+  // acts on a frame that starts in its own cycle, a solver zero on the next one.
   assign frame_start = (comb_canc_side.slot == '0);
 
   always_comb begin
     for (int unsigned u = 0; u < N_USER; u++) begin
       post_new[u]   = qrd_canc_post_en && (qrd_canc_post_beam == USER_W'(u));
-      zero_apply[u] = frame_start && zero_pend_q[u];
-      post_apply[u] = frame_start && post_pend_q[u] && !zero_pend_q[u];
+      zero_req[u]   = zero_pend_q[u] || top_canc_zero[u];
+      zero_apply[u] = frame_start && zero_req[u];
+      post_take[u]  = frame_start && post_pend_q[u];
+      post_apply[u] = post_take[u] && !zero_req[u];
     end
   end
 
   // Hold requests until the next frame start. A zero request and a post
-  // that meet there drop the post, so no stale solution is switched in.
+  // that meet there drop the post, so no stale solution is switched in, and
+  // a post that arrives as a zero applies keeps the zero for one more frame.
+  // A dropped post is answered with a flip too, to free the solver's shadow.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       post_pend_q <= '0;
@@ -123,8 +131,8 @@ module dln_canc
       flip_q      <= '0;
     end else begin
       post_pend_q <= (post_pend_q & ~{N_USER{frame_start}}) | post_new;
-      zero_pend_q <= (zero_pend_q & ~{N_USER{frame_start}}) | qrd_canc_zero;
-      flip_q      <= post_apply;
+      zero_pend_q <= (zero_req & ~{N_USER{frame_start}}) | qrd_canc_zero | (zero_apply & post_new);
+      flip_q      <= post_take;
     end
   end
 

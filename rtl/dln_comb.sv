@@ -26,7 +26,9 @@ module dln_comb
     output dln_cpx_t  [ N_AUX-1:0][ N_LANE-1:0] comb_canc_aux,
     output logic      [N_BEAM-1:0][ N_LANE-1:0] comb_canc_sat,
     output dln_side_t                           comb_canc_side,
-    output logic      [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch
+    output logic      [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch,
+
+    output logic comb_snap_aux_switch
 );
 
   // Target of the auxiliary set in the bank, pend and applied vectors
@@ -54,18 +56,19 @@ module dln_comb
   logic        [  N_USER-1:0][EPOCH_W-1:0]             epoch_next;
   logic                                                rd_en_q;
 
-  dln_side_t                                           side_pipe_q  [OUT_STAGE+1];
-  logic        [  N_USER-1:0][EPOCH_W-1:0]             epoch_pipe_q [OUT_STAGE+1];
+  dln_side_t                                           side_pipe_q       [OUT_STAGE+1];
+  logic        [  N_USER-1:0][EPOCH_W-1:0]             epoch_pipe_q      [OUT_STAGE+1];
+  logic        [ OUT_STAGE:0]                          aux_switch_pipe_q;
 
   dln_cpx_t    [  N_ELEM-1:0][ N_LANE-1:0]             data_p0;
   dln_cpx_t    [  N_ELEM-1:0][ N_LANE-1:0]             data_p1;
   dln_cpx_t    [  N_LANE-1:0][ N_ELEM-1:0]             lane_data_p2;
   dln_wgt_t    [  N_BEAM-1:0][ N_LANE-1:0][N_ELEM-1:0] weight_p2;
 
-  logic signed [   SUM_W-1:0]                          sum_re       [     N_BEAM] [N_LANE];
-  logic signed [   SUM_W-1:0]                          sum_im       [     N_BEAM] [N_LANE];
-  logic signed [ ROUND_W-1:0]                          round_re_q   [     N_BEAM] [N_LANE];
-  logic signed [ ROUND_W-1:0]                          round_im_q   [     N_BEAM] [N_LANE];
+  logic signed [   SUM_W-1:0]                          sum_re            [     N_BEAM] [N_LANE];
+  logic signed [   SUM_W-1:0]                          sum_im            [     N_BEAM] [N_LANE];
+  logic signed [ ROUND_W-1:0]                          round_re_q        [     N_BEAM] [N_LANE];
+  logic signed [ ROUND_W-1:0]                          round_im_q        [     N_BEAM] [N_LANE];
   dln_cpx_t    [  N_BEAM-1:0][ N_LANE-1:0]             beam_out_q;
   logic        [  N_BEAM-1:0][ N_LANE-1:0]             clip_out_q;
 
@@ -107,15 +110,17 @@ module dln_comb
     end
   end
 
-  // Carry sideband and epochs with the data
+  // Carry sideband, epochs and the auxiliary switch with the data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s <= OUT_STAGE; s++) begin
         side_pipe_q[s]  <= '0;
         epoch_pipe_q[s] <= '0;
       end
+      aux_switch_pipe_q <= '0;
     end else begin
       side_pipe_q[0] <= afb_comb_side;
+      aux_switch_pipe_q <= {aux_switch_pipe_q[OUT_STAGE-1:0], commit_hit[AUX_SET]};
       for (int unsigned u = 0; u < N_USER; u++) begin
         if (epoch_en[u]) begin
           epoch_pipe_q[0][u] <= epoch_next[u];
@@ -203,9 +208,10 @@ module dln_comb
     assign comb_wbank_sat[b] = |clip_out_q[b];
   end
 
-  assign comb_canc_sat   = clip_out_q;
-  assign comb_canc_side  = side_pipe_q[OUT_STAGE];
+  assign comb_canc_sat = clip_out_q;
+  assign comb_canc_side = side_pipe_q[OUT_STAGE];
   assign comb_canc_epoch = epoch_pipe_q[OUT_STAGE];
+  assign comb_snap_aux_switch = aux_switch_pipe_q[OUT_STAGE];
 
   // Saturation helpers
   function automatic logic clips(input logic signed [ROUND_W-1:0] value);

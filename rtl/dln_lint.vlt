@@ -8,6 +8,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/dln_pkg.sv" -match "*subband*"
 
 // Reset synchronizer: the last stage drives the asynchronous resets, the chain itself is data
 lint_off -rule SYNCASYNCNET -file "*/dln_rst_sync.sv"
-
-// Solver flip strobe: read by the solver, which is not yet instantiated in the top level
-lint_off -rule UNUSEDSIGNAL -file "*/dln_top.sv" -match "*canc_qrd_flip*"

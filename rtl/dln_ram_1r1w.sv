@@ -1,8 +1,8 @@
 // Simple dual-port RAM wrapper
 
 module dln_ram_1r1w #(
-    parameter int unsigned DEPTH = 32,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH  = 32,
+    parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -14,20 +14,161 @@ module dln_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data_o
 );
 
+`ifdef DLN_RAM_MACROS
+  // Arrays up to 4,096 bits stay as flops
+  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  // The array stays at module level, where testbenches read it, and is left
+  // unused when the macros hold the data
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0] mem_q[DEPTH];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Write port
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
-      mem_q[wr_addr_i] <= wr_data_i;
+  if (!USE_MACRO) begin : g_flop
+    // Write port
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end
     end
+
+    // Registered read; a read of the address being written returns the old word
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_o <= mem_q[rd_addr_i];
+      end
+    end
+  end else begin : g_macro
+`ifdef DLN_RAM_MACROS
+    localparam int unsigned SHAPE = best_shape(DEPTH, WIDTH);
+    localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
+    localparam int unsigned TILE_WIDTH = shape_width(SHAPE);
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned N_ROW = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned N_COL = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (N_ROW > 1) ? $clog2(N_ROW) : 1;
+    localparam int unsigned FULL_ADDR_W = TILE_ADDR_W + ROW_W;
+    localparam int unsigned PAD_W = N_COL * TILE_WIDTH;
+
+    logic [FULL_ADDR_W-1:0]            wr_addr_full;
+    logic [FULL_ADDR_W-1:0]            rd_addr_full;
+    logic [      PAD_W-1:0]            wr_data_pad;
+    logic [      N_ROW-1:0][PAD_W-1:0] rd_data_row;
+    logic [      ROW_W-1:0]            rd_row_q;
+
+    assign wr_addr_full = FULL_ADDR_W'(wr_addr_i);
+    assign rd_addr_full = FULL_ADDR_W'(rd_addr_i);
+    assign wr_data_pad  = PAD_W'(wr_data_i);
+
+    // Remember which row answers the read
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_row_q <= rd_addr_full[TILE_ADDR_W+:ROW_W];
+      end
+    end
+
+    assign rd_data_o = WIDTH'(rd_data_row[rd_row_q]);
+
+    // Place the tiles, rows by the address MSBs and columns by the data bits
+    for (genvar r = 0; r < N_ROW; r++) begin : g_row
+      logic row_wr_en;
+      logic row_rd_en;
+
+      assign row_wr_en = wr_en_i && (wr_addr_full[TILE_ADDR_W+:ROW_W] == ROW_W'(r));
+      assign row_rd_en = rd_en_i && (rd_addr_full[TILE_ADDR_W+:ROW_W] == ROW_W'(r));
+
+      for (genvar c = 0; c < N_COL; c++) begin : g_col
+        if (SHAPE == 0) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_addr_full[TILE_ADDR_W-1:0]),
+              .rdata_out(rd_data_row[r][c*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (clk_i),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_addr_full[TILE_ADDR_W-1:0]),
+              .wdata_in (wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end else if (SHAPE == 1) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_addr_full[TILE_ADDR_W-1:0]),
+              .rdata_out(rd_data_row[r][c*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (clk_i),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_addr_full[TILE_ADDR_W-1:0]),
+              .wdata_in (wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (row_rd_en),
+              .raddr_in (rd_addr_full[TILE_ADDR_W-1:0]),
+              .rdata_out(rd_data_row[r][c*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (clk_i),
+              .wen_in   (row_wr_en),
+              .waddr_in (wr_addr_full[TILE_ADDR_W-1:0]),
+              .wdata_in (wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end
+      end
+    end
+`endif
   end
 
-  // Registered read; a read of the address being written returns the old word
-  always_ff @(posedge clk_i) begin
-    if (rd_en_i) begin
-      rd_data_o <= mem_q[rd_addr_i];
+`ifdef DLN_RAM_MACROS
+  // Register file macro shapes of the platform
+  function automatic int unsigned shape_depth(input int unsigned shape);
+    case (shape)
+      0: return 32;
+      1: return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(input int unsigned shape);
+    case (shape)
+      0: return 46;
+      default: return 64;
+    endcase
+  endfunction
+
+  // Macro area in units of 0.001 um2, from the Liberty files
+  function automatic int unsigned shape_area(input int unsigned shape);
+    case (shape)
+      0: return 82413;
+      1: return 229324;
+      default: return 275188;
+    endcase
+  endfunction
+
+  // Pick the shape whose tiling has the least macro area, then the fewest tiles
+  function automatic int unsigned best_shape(input int unsigned depth, input int unsigned width);
+    int unsigned tiles;
+    int unsigned area;
+    int unsigned best_tiles;
+    int unsigned best_area;
+    best_shape = 0;
+    best_tiles = '1;
+    best_area  = '1;
+    for (int unsigned s = 0; s < 3; s++) begin
+      tiles = ((depth + shape_depth(s) - 1) / shape_depth(s)) *
+          ((width + shape_width(s) - 1) / shape_width(s));
+      area = tiles * shape_area(s);
+      if ((area < best_area) || ((area == best_area) && (tiles < best_tiles))) begin
+        best_tiles = tiles;
+        best_area  = area;
+        best_shape = s;
+      end
     end
-  end
+  endfunction
+`endif
 
 endmodule

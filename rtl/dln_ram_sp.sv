@@ -1,8 +1,8 @@
 // Single-port RAM wrapper
 
 module dln_ram_sp #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 128,
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 128,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -13,17 +13,158 @@ module dln_ram_sp #(
     output logic [ WIDTH-1:0] rd_data_o
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+`ifdef DLN_RAM_MACROS
+  // Arrays up to 4,096 bits stay as flops
+  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  // Write or registered read
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      if (wr_i) begin
-        mem_q[addr_i] <= wr_data_i;
-      end else begin
-        rd_data_o <= mem_q[addr_i];
+  // The array stays at module level, where testbenches read it, and is left
+  // unused when the macros hold the data
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WIDTH-1:0] mem_q[DEPTH];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (!USE_MACRO) begin : g_flop
+    // Write or registered read
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        if (wr_i) begin
+          mem_q[addr_i] <= wr_data_i;
+        end else begin
+          rd_data_o <= mem_q[addr_i];
+        end
       end
     end
+  end else begin : g_macro
+`ifdef DLN_RAM_MACROS
+    localparam int unsigned SHAPE = best_shape(DEPTH, WIDTH);
+    localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
+    localparam int unsigned TILE_WIDTH = shape_width(SHAPE);
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned N_ROW = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned N_COL = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (N_ROW > 1) ? $clog2(N_ROW) : 1;
+    localparam int unsigned FULL_ADDR_W = TILE_ADDR_W + ROW_W;
+    localparam int unsigned PAD_W = N_COL * TILE_WIDTH;
+
+    logic [FULL_ADDR_W-1:0]            addr_full;
+    logic [      PAD_W-1:0]            wr_data_pad;
+    logic [      N_ROW-1:0][PAD_W-1:0] rd_data_row;
+    logic [      ROW_W-1:0]            rd_row_q;
+
+    assign addr_full   = FULL_ADDR_W'(addr_i);
+    assign wr_data_pad = PAD_W'(wr_data_i);
+
+    // Remember which row answers the read
+    always_ff @(posedge clk_i) begin
+      if (en_i && !wr_i) begin
+        rd_row_q <= addr_full[TILE_ADDR_W+:ROW_W];
+      end
+    end
+
+    assign rd_data_o = WIDTH'(rd_data_row[rd_row_q]);
+
+    // Place the tiles, rows by the address MSBs and columns by the data bits
+    for (genvar r = 0; r < N_ROW; r++) begin : g_row
+      logic row_en;
+
+      assign row_en = en_i && (addr_full[TILE_ADDR_W+:ROW_W] == ROW_W'(r));
+
+      for (genvar c = 0; c < N_COL; c++) begin : g_col
+        if (SHAPE == 0) begin : g_32x46
+          fakeram_32x46 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (wr_i),
+              .addr_in(addr_full[TILE_ADDR_W-1:0]),
+              .wd_in  (wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (rd_data_row[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (SHAPE == 1) begin : g_256x64
+          fakeram_256x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (wr_i),
+              .addr_in(addr_full[TILE_ADDR_W-1:0]),
+              .wd_in  (wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (rd_data_row[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (SHAPE == 2) begin : g_256x128
+          fakeram_256x128 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (wr_i),
+              .addr_in(addr_full[TILE_ADDR_W-1:0]),
+              .wd_in  (wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (rd_data_row[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (wr_i),
+              .addr_in(addr_full[TILE_ADDR_W-1:0]),
+              .wd_in  (wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (rd_data_row[r][c*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
+      end
+    end
+`endif
   end
+
+`ifdef DLN_RAM_MACROS
+  // Single-port macro shapes of the platform
+  function automatic int unsigned shape_depth(input int unsigned shape);
+    case (shape)
+      0: return 32;
+      1: return 256;
+      2: return 256;
+      default: return 2048;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_width(input int unsigned shape);
+    case (shape)
+      0: return 46;
+      1: return 64;
+      2: return 128;
+      default: return 39;
+    endcase
+  endfunction
+
+  // Macro area in units of 0.001 um2, from the Liberty files
+  function automatic int unsigned shape_area(input int unsigned shape);
+    case (shape)
+      0: return 61810;
+      1: return 687971;
+      2: return 1375941;
+      default: return 3353857;
+    endcase
+  endfunction
+
+  // Pick the shape whose tiling has the least macro area, then the fewest tiles
+  function automatic int unsigned best_shape(input int unsigned depth, input int unsigned width);
+    int unsigned tiles;
+    int unsigned area;
+    int unsigned best_tiles;
+    int unsigned best_area;
+    best_shape = 0;
+    best_tiles = '1;
+    best_area  = '1;
+    for (int unsigned s = 0; s < 4; s++) begin
+      tiles = ((depth + shape_depth(s) - 1) / shape_depth(s)) *
+          ((width + shape_width(s) - 1) / shape_width(s));
+      area = tiles * shape_area(s);
+      if ((area < best_area) || ((area == best_area) && (tiles < best_tiles))) begin
+        best_tiles = tiles;
+        best_area  = area;
+        best_shape = s;
+      end
+    end
+  endfunction
+`endif
 
 endmodule

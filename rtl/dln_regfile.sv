@@ -3,6 +3,7 @@
 module dln_regfile
   import dln_pkg::*;
   import dln_wbank_pkg::*;
+  import dln_qrd_pkg::*;
 #(
     parameter  int unsigned N_ELEM = 32,
     parameter  int unsigned N_USER = 4,
@@ -33,6 +34,8 @@ module dln_regfile
     input logic          [N_BEAM-1:0] comb_wbank_sat,
     input logic          [N_USER-1:0] canc_wbank_sat,
     input logic          [N_USER-1:0] sfb_wbank_drop,
+    input logic          [N_USER-1:0] snap_wbank_skip,
+    input dln_qrd_stat_t [N_USER-1:0] qrd_wbank_stat,
 
     output logic      [  N_TGT-1:0]              regfile_commit_targets,
     output logic                                 regfile_commit_req,
@@ -53,7 +56,16 @@ module dln_regfile
     output logic [      15:0]            wbank_ingress_link_drop_cycles,
     output logic [N_USER-1:0][N_AUX-1:0] wbank_canc_aux_sel,
     output logic [N_USER-1:0]            wbank_canc_bypass,
-    output logic                         irq_o
+
+    output logic [    N_USER-1:0][ADAPT_SHIFT_W-1:0] wbank_snap_input_shift,
+    output logic [    N_USER-1:0][        N_AUX-1:0] wbank_snap_aux_sel,
+    output logic [    N_USER-1:0]                    wbank_snap_reset,
+    output logic [    N_USER-1:0][ QRD_LAMBDA_W-1:0] wbank_qrd_lambda_shift,
+    output logic [    N_USER-1:0][        N_AUX-1:0] wbank_qrd_aux_sel,
+    output logic [QRD_DIAG_W-1:0]                    wbank_qrd_delta,
+    output logic [QRD_DIAG_W-1:0]                    wbank_qrd_r_floor,
+
+    output logic irq_o
 );
 
   localparam int unsigned TGT_AUX = N_USER;
@@ -84,6 +96,11 @@ module dln_regfile
   logic                                                        comb_sat_hit;
   logic                                                        canc_sat_hit;
   logic                                                        out_drop_hit;
+  logic                                                        solver_status_hit;
+  logic                                                        skips_hit;
+  logic                                                        faults_hit;
+  logic                                                        held_hit;
+  logic                                                        posts_hit;
   logic                                                        lane_hit;
   logic      [           4:0]                                  adapt_index;
   logic      [           3:0]                                  comb_sat_index;
@@ -110,12 +127,22 @@ module dln_regfile
   logic      [     N_IRQ-1:0]                                  irq_enable_q;
   logic      [     N_IRQ-1:0]                                  irq_set;
   adapt_t    [    N_USER-1:0]                                  adapt_q;
+  logic      [    N_USER-1:0]                                  adapt_reset_q;
+  logic      [QRD_DIAG_W-1:0]                                  delta_q;
+  logic      [QRD_DIAG_W-1:0]                                  r_floor_q;
 
   // Counters
   logic      [    N_ELEM-1:0][N_LANE_STAT-1:0][APB_DATA_W-1:0] lane_count;
   logic      [    N_BEAM-1:0][ APB_DATA_W-1:0]                 comb_sat_count;
   logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 canc_sat_count;
   logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 out_drop_count;
+  logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 skips_count;
+  logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 faults_count;
+  logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 held_count;
+  logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 posts_count;
+
+  // Skipped snapshots are counted from the snapshot unit's own pulse
+  logic                                                        unused_skip_event;
 
   // Map between register target bits and the internal target vector
   function automatic logic [N_TGT-1:0] targets_of(input logic [APB_DATA_W-1:0] word);
@@ -171,6 +198,15 @@ module dln_regfile
                         (32'(user_index) < N_USER);
   assign out_drop_hit = word_ok && (s_apb_paddr[11:4] == REG_OUT_DROP[11:4]) &&
                         (32'(user_index) < N_USER);
+  assign solver_status_hit = word_ok && (s_apb_paddr[11:4] == REG_SOLVER_STATUS[11:4]) &&
+                             (32'(user_index) < N_USER);
+  assign skips_hit = word_ok && (s_apb_paddr[11:4] == REG_SKIPS[11:4]) &&
+                     (32'(user_index) < N_USER);
+  assign faults_hit = word_ok && (s_apb_paddr[11:4] == REG_FAULTS[11:4]) &&
+                      (32'(user_index) < N_USER);
+  assign held_hit = word_ok && (s_apb_paddr[11:4] == REG_HELD[11:4]) && (32'(user_index) < N_USER);
+  assign posts_hit = word_ok && (s_apb_paddr[11:4] == REG_POSTS[11:4]) &&
+                     (32'(user_index) < N_USER);
   assign lane_hit     = word_ok && (s_apb_paddr[11:9] == REG_LANE_STATS[11:9]) &&
                         (32'(lane_index) < N_ELEM);
 
@@ -218,6 +254,8 @@ module dln_regfile
       REG_MASK_ACTIVE: read_data[N_ELEM-1:0] = ingress_wbank_mask_active;
       REG_IRQ_STATUS: read_data = APB_DATA_W'(irq_status_q);
       REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable_q);
+      REG_DELTA: read_data = APB_DATA_W'(delta_q);
+      REG_R_FLOOR: read_data = APB_DATA_W'(r_floor_q);
       default: begin
         if (adapt_hit) begin
           read_data[ADAPT_ENABLE] = adapt_q[adapt_index].enable;
@@ -230,6 +268,16 @@ module dln_regfile
           read_data = canc_sat_count[user_index];
         end else if (out_drop_hit) begin
           read_data = out_drop_count[user_index];
+        end else if (solver_status_hit) begin
+          read_data[SOLVER_FAULT] = qrd_wbank_stat[user_index].fault;
+        end else if (skips_hit) begin
+          read_data = skips_count[user_index];
+        end else if (faults_hit) begin
+          read_data = faults_count[user_index];
+        end else if (held_hit) begin
+          read_data = held_count[user_index];
+        end else if (posts_hit) begin
+          read_data = posts_count[user_index];
         end else if (lane_hit) begin
           read_data = lane_count[lane_index][stat_index];
         end else begin
@@ -272,6 +320,8 @@ module dln_regfile
       mask_shadow_q <= '0;
       irq_enable_q  <= '0;
       adapt_q       <= '0;
+      delta_q       <= QRD_DIAG_W'(DELTA_RESET);
+      r_floor_q     <= QRD_DIAG_W'(R_FLOOR_RESET);
     end else if (wr) begin
       case (s_apb_paddr)
         REG_LANE_EN: lane_en_q <= s_apb_pwdata[N_ELEM-1:0];
@@ -284,6 +334,8 @@ module dln_regfile
         REG_CANCEL: cancel_word_q <= s_apb_pwdata;
         REG_MASK_SHADOW: mask_shadow_q <= s_apb_pwdata[N_ELEM-1:0];
         REG_IRQ_ENABLE: irq_enable_q <= s_apb_pwdata[N_IRQ-1:0];
+        REG_DELTA: delta_q <= s_apb_pwdata[QRD_DIAG_W-1:0];
+        REG_R_FLOOR: r_floor_q <= s_apb_pwdata[QRD_DIAG_W-1:0];
         default: begin
           if (adapt_hit) begin
             adapt_q[adapt_index].enable <= s_apb_pwdata[ADAPT_ENABLE];
@@ -293,6 +345,18 @@ module dln_regfile
           end
         end
       endcase
+    end
+  end
+
+  // Pulse the adapt reset of a beam in the cycle after its write, so that
+  // the solver and snapshot unit see the AUX_SEL written with it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adapt_reset_q <= '0;
+    end else begin
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        adapt_reset_q[u] <= wr && adapt_hit && (32'(adapt_index) == u) && s_apb_pwdata[ADAPT_RESET];
+      end
     end
   end
 
@@ -340,6 +404,9 @@ module dln_regfile
     irq_set[IRQ_CANC_SAT] = |canc_wbank_sat;
     irq_set[IRQ_OUT_DROP] = |sfb_wbank_drop;
     irq_set[IRQ_AXI_ERR] = loader_regfile_error;
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      irq_set[IRQ_SOLVER_FAULT] = irq_set[IRQ_SOLVER_FAULT] || qrd_wbank_stat[u].fault_event;
+    end
   end
 
   // Clear by writing ones; an event in the clearing cycle wins
@@ -413,11 +480,70 @@ module dln_regfile
     );
   end
 
+  // Solver event counters
+  for (genvar u = 0; u < N_USER; u++) begin : g_solver
+    dln_stat_counter #(
+        .WIDTH(APB_DATA_W)
+    ) u_skips (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .event_i(snap_wbank_skip[u]),
+        .clear_i(rd && skips_hit && (32'(user_index) == u)),
+        .count_o(skips_count[u])
+    );
+
+    dln_stat_counter #(
+        .WIDTH(APB_DATA_W)
+    ) u_faults (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .event_i(qrd_wbank_stat[u].fault_event),
+        .clear_i(rd && faults_hit && (32'(user_index) == u)),
+        .count_o(faults_count[u])
+    );
+
+    dln_stat_counter #(
+        .WIDTH(APB_DATA_W)
+    ) u_held (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .event_i(qrd_wbank_stat[u].held_event),
+        .clear_i(rd && held_hit && (32'(user_index) == u)),
+        .count_o(held_count[u])
+    );
+
+    dln_stat_counter #(
+        .WIDTH(APB_DATA_W)
+    ) u_posts (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .event_i(qrd_wbank_stat[u].post_event),
+        .clear_i(rd && posts_hit && (32'(user_index) == u)),
+        .count_o(posts_count[u])
+    );
+  end
+
+  // Fold the solver's own skip events, which are not counted
+  always_comb begin
+    unused_skip_event = 1'b0;
+    for (int unsigned u = 0; u < N_USER; u++) begin
+      unused_skip_event = unused_skip_event ^ qrd_wbank_stat[u].skip_event;
+    end
+  end
+
   // Solver controls
   for (genvar u = 0; u < N_USER; u++) begin : g_adapt
-    assign wbank_canc_bypass[u]  = !adapt_q[u].enable;
-    assign wbank_canc_aux_sel[u] = adapt_q[u].aux_sel;
+    assign wbank_canc_bypass[u]      = !adapt_q[u].enable;
+    assign wbank_canc_aux_sel[u]     = adapt_q[u].aux_sel;
+    assign wbank_snap_input_shift[u] = adapt_q[u].input_shift;
+    assign wbank_snap_aux_sel[u]     = adapt_q[u].aux_sel;
+    assign wbank_qrd_lambda_shift[u] = QRD_LAMBDA_W'(adapt_q[u].lambda_shift);
+    assign wbank_qrd_aux_sel[u]      = adapt_q[u].aux_sel;
   end
+
+  assign wbank_snap_reset               = adapt_reset_q;
+  assign wbank_qrd_delta                = delta_q;
+  assign wbank_qrd_r_floor              = r_floor_q;
 
   assign wbank_ingress_sync_time        = sync_time_q;
   assign wbank_ingress_lane_en          = lane_en_q;

@@ -474,7 +474,9 @@ module dln_snap
     end
   end
 
-  // Drive the solver and the skip counters
+  // Drive the solver and the skip counters. Issues held for a restart are
+  // skips to the solver, but SKIPS counts only snapshots that were missing,
+  // from an invalid frame or saturated.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_p3   <= 1'b0;
@@ -490,7 +492,8 @@ module dln_snap
       issue_skip_p3    <= issue_first_p2 && issue_skip_p2;
       snap_qrd_reset   <= restart_p1;
       for (int unsigned u = 0; u < N_USER; u++) begin
-        snap_wbank_skip[u] <= issue_first_p2 && issue_skip_p2 && (32'(issue_beam_p2) == u);
+        snap_wbank_skip[u] <= issue_first_p2 && issue_skip_p2 && !issue_hold_p2 &&
+            (32'(issue_beam_p2) == u);
       end
     end
   end

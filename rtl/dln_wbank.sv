@@ -2,6 +2,8 @@
 
 module dln_wbank
   import dln_pkg::*;
+  import dln_wbank_pkg::*;
+  import dln_qrd_pkg::*;
 #(
     parameter  int unsigned N_ELEM = 32,
     parameter  int unsigned N_USER = 4,
@@ -88,6 +90,17 @@ module dln_wbank
     output logic [N_USER-1:0]            wbank_canc_bypass,
     input  logic [N_USER-1:0]            canc_wbank_sat,
 
+    output logic [N_USER-1:0][ADAPT_SHIFT_W-1:0] wbank_snap_input_shift,
+    output logic [N_USER-1:0][        N_AUX-1:0] wbank_snap_aux_sel,
+    output logic [N_USER-1:0]                    wbank_snap_reset,
+    input  logic [N_USER-1:0]                    snap_wbank_skip,
+
+    output logic          [    N_USER-1:0][QRD_LAMBDA_W-1:0] wbank_qrd_lambda_shift,
+    output logic          [    N_USER-1:0][       N_AUX-1:0] wbank_qrd_aux_sel,
+    output logic          [QRD_DIAG_W-1:0]                   wbank_qrd_delta,
+    output logic          [QRD_DIAG_W-1:0]                   wbank_qrd_r_floor,
+    input  dln_qrd_stat_t [    N_USER-1:0]                   qrd_wbank_stat,
+
     input logic [N_USER-1:0] sfb_wbank_drop
 );
 
@@ -168,6 +181,8 @@ module dln_wbank
       .comb_wbank_sat                (comb_wbank_sat),
       .canc_wbank_sat                (canc_wbank_sat),
       .sfb_wbank_drop                (sfb_wbank_drop),
+      .snap_wbank_skip               (snap_wbank_skip),
+      .qrd_wbank_stat                (qrd_wbank_stat),
       .regfile_commit_targets        (regfile_commit_targets),
       .regfile_commit_req            (regfile_commit_req),
       .regfile_cancel_req            (regfile_cancel_req),
@@ -186,6 +201,13 @@ module dln_wbank
       .wbank_ingress_link_drop_cycles(wbank_ingress_link_drop_cycles),
       .wbank_canc_aux_sel            (wbank_canc_aux_sel),
       .wbank_canc_bypass             (wbank_canc_bypass),
+      .wbank_snap_input_shift        (wbank_snap_input_shift),
+      .wbank_snap_aux_sel            (wbank_snap_aux_sel),
+      .wbank_snap_reset              (wbank_snap_reset),
+      .wbank_qrd_lambda_shift        (wbank_qrd_lambda_shift),
+      .wbank_qrd_aux_sel             (wbank_qrd_aux_sel),
+      .wbank_qrd_delta               (wbank_qrd_delta),
+      .wbank_qrd_r_floor             (wbank_qrd_r_floor),
       .irq_o                         (irq_o)
   );
 

@@ -27,12 +27,19 @@ package dln_wbank_pkg;
   localparam logic [11:0] REG_MASK_ACTIVE = 12'h04C;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h050;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h054;
+  localparam logic [11:0] REG_DELTA = 12'h0A0;
+  localparam logic [11:0] REG_R_FLOOR = 12'h0A4;
 
   // Register arrays: base offsets and strides
   localparam logic [11:0] REG_ADAPT_CTRL = 12'h080;
+  localparam logic [11:0] REG_SOLVER_STATUS = 12'h0B0;
   localparam logic [11:0] REG_COMB_SAT = 12'h100;
   localparam logic [11:0] REG_CANC_SAT = 12'h140;
   localparam logic [11:0] REG_OUT_DROP = 12'h150;
+  localparam logic [11:0] REG_SKIPS = 12'h160;
+  localparam logic [11:0] REG_FAULTS = 12'h170;
+  localparam logic [11:0] REG_HELD = 12'h180;
+  localparam logic [11:0] REG_POSTS = 12'h190;
   localparam logic [11:0] REG_LANE_STATS = 12'h200;
 
   // Per-lane counters inside one lane's block of four words
@@ -66,10 +73,14 @@ package dln_wbank_pkg;
 
   // ADAPT_CTRL fields
   localparam int unsigned ADAPT_ENABLE = 0;
+  localparam int unsigned ADAPT_RESET = 1;
   localparam int unsigned ADAPT_LAMBDA_LSB = 4;
   localparam int unsigned ADAPT_INPUT_LSB = 8;
   localparam int unsigned ADAPT_AUX_SEL_LSB = 16;
   localparam int unsigned ADAPT_SHIFT_W = 4;
+
+  // SOLVER_STATUS fields
+  localparam int unsigned SOLVER_FAULT = 0;
 
   // IRQ_STATUS and IRQ_ENABLE bits
   localparam int unsigned IRQ_COMMIT_ERR = 0;
@@ -82,9 +93,12 @@ package dln_wbank_pkg;
   localparam int unsigned IRQ_CANC_SAT = 7;
   localparam int unsigned IRQ_OUT_DROP = 8;
   localparam int unsigned IRQ_AXI_ERR = 9;
-  localparam int unsigned N_IRQ = 10;
+  localparam int unsigned IRQ_SOLVER_FAULT = 10;
+  localparam int unsigned N_IRQ = 11;
 
   localparam logic [15:0] LINK_DROP_RESET = 16'd64;
+  localparam logic [31:0] DELTA_RESET = 32'h400;
+  localparam logic [31:0] R_FLOOR_RESET = 32'h800;
 
   // Loader address map
   localparam int unsigned REGION_W = 12;

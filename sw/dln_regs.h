@@ -28,17 +28,24 @@
 #define DLN_REG_MASK_ACTIVE      0x04Cu
 #define DLN_REG_IRQ_STATUS       0x050u
 #define DLN_REG_IRQ_ENABLE       0x054u
+#define DLN_REG_DELTA            0x0A0u
+#define DLN_REG_R_FLOOR          0x0A4u
 
 /* Register arrays: b is a beam (user beams, then auxiliary beams for COMB_SAT),
    u a user beam and e an element */
-#define DLN_REG_ADAPT_CTRL(b) (0x080u + 4u * (uint32_t)(b))
-#define DLN_REG_COMB_SAT(b)   (0x100u + 4u * (uint32_t)(b))
-#define DLN_REG_CANC_SAT(u)   (0x140u + 4u * (uint32_t)(u))
-#define DLN_REG_OUT_DROP(u)   (0x150u + 4u * (uint32_t)(u))
-#define DLN_REG_GAPS(e)       (0x200u + 16u * (uint32_t)(e))
-#define DLN_REG_UNDERRUNS(e)  (0x204u + 16u * (uint32_t)(e))
-#define DLN_REG_OVERRUNS(e)   (0x208u + 16u * (uint32_t)(e))
-#define DLN_REG_LINK_DROPS(e) (0x20Cu + 16u * (uint32_t)(e))
+#define DLN_REG_ADAPT_CTRL(b)    (0x080u + 4u * (uint32_t)(b))
+#define DLN_REG_SOLVER_STATUS(u) (0x0B0u + 4u * (uint32_t)(u))
+#define DLN_REG_COMB_SAT(b)      (0x100u + 4u * (uint32_t)(b))
+#define DLN_REG_CANC_SAT(u)      (0x140u + 4u * (uint32_t)(u))
+#define DLN_REG_OUT_DROP(u)      (0x150u + 4u * (uint32_t)(u))
+#define DLN_REG_SKIPS(u)         (0x160u + 4u * (uint32_t)(u))
+#define DLN_REG_FAULTS(u)        (0x170u + 4u * (uint32_t)(u))
+#define DLN_REG_HELD(u)          (0x180u + 4u * (uint32_t)(u))
+#define DLN_REG_POSTS(u)         (0x190u + 4u * (uint32_t)(u))
+#define DLN_REG_GAPS(e)          (0x200u + 16u * (uint32_t)(e))
+#define DLN_REG_UNDERRUNS(e)     (0x204u + 16u * (uint32_t)(e))
+#define DLN_REG_OVERRUNS(e)      (0x208u + 16u * (uint32_t)(e))
+#define DLN_REG_LINK_DROPS(e)    (0x20Cu + 16u * (uint32_t)(e))
 
 #define DLN_ID_VALUE 0x444C4E01u
 
@@ -116,17 +123,27 @@
 #define DLN_IRQ_COMB_SAT    0x00000040u
 #define DLN_IRQ_CANC_SAT    0x00000080u
 #define DLN_IRQ_OUT_DROP    0x00000100u
-#define DLN_IRQ_AXI_ERR     0x00000200u
-#define DLN_IRQ_ALL         0x000003FFu
+#define DLN_IRQ_AXI_ERR      0x00000200u
+#define DLN_IRQ_SOLVER_FAULT 0x00000400u
+#define DLN_IRQ_ALL          0x000007FFu
 
-/* ADAPT_CTRL */
+/* ADAPT_CTRL; writing RESET requests an adapt reset of the beam, it reads as zero */
 #define DLN_ADAPT_ENABLE       0x00000001u
+#define DLN_ADAPT_RESET        0x00000002u
 #define DLN_ADAPT_LAMBDA_SHIFT 4u
 #define DLN_ADAPT_LAMBDA_MASK  0x000000F0u
 #define DLN_ADAPT_INPUT_SHIFT  8u
 #define DLN_ADAPT_INPUT_MASK   0x00000F00u
 #define DLN_ADAPT_AUX_SEL_SHIFT 16u
 #define DLN_ADAPT_AUX_SEL_MASK  0x00FF0000u
+
+/* DELTA and R_FLOOR, in units of 2^-8 of a snapshot LSB */
+#define DLN_SOLVER_WORD_MASK 0x03FFFFFFu
+#define DLN_DELTA_RESET      0x400u
+#define DLN_R_FLOOR_RESET    0x800u
+
+/* SOLVER_STATUS */
+#define DLN_SOLVER_STATUS_FAULT 0x00000001u
 
 /* Weight loader address map on the AXI4 port, 4 KiB per region */
 #define DLN_AXI_REGION_SIZE    0x1000u

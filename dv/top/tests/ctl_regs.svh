@@ -54,7 +54,14 @@ class ctl_regs extends ctl_base;
     dln_report::note("ctl_regs: addresses outside the map");
     holes.push_back(REG_ADAPT_CTRL + 12'(4 * env.n_user));
     holes.push_back(REG_COMB_SAT + 12'(4 * (env.n_user + env.n_aux)));
-    holes.push_back(REG_OUT_DROP + 12'(4 * env.n_user));
+    if (env.n_user < 4) begin
+      holes.push_back(REG_OUT_DROP + 12'(4 * env.n_user));
+      holes.push_back(12'h160 + 12'(4 * env.n_user));
+      holes.push_back(12'h190 + 12'(4 * env.n_user));
+      holes.push_back(12'h0B0 + 12'(4 * env.n_user));
+    end
+    holes.push_back(12'h0A8);
+    holes.push_back(12'h1A0);
     if (env.n_user < 4) holes.push_back(REG_CANC_SAT + 12'(4 * env.n_user));
     holes.push_back(env.lane_reg(REG_GAPS, env.n_elem));
     holes.push_back(env.lane_reg(REG_LINK_DROPS, env.n_elem));

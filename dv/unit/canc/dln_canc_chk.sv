@@ -55,6 +55,13 @@ module dln_canc_chk
     (canc_qrd_flip != '0) |-> (side_p0.slot == '0))
   else $error("canc: flip pulse outside slot 0");
 
+  // Answer every post taken at a frame start, applied or dropped, with one flip
+  for (genvar u = 0; u < N_USER; u++) begin : g_flip
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (frame_start && post_pend_q[u]) |=> canc_qrd_flip[u])
+    else $error("canc: post of beam %0d taken without a flip", u);
+  end
+
   // Hold one epoch per frame at the outputs
   assert property (@(posedge clk_i) disable iff (!rst_ni) (canc_sfb_side.slot != '0) && $stable(
       canc_sfb_side.tag

@@ -26,6 +26,7 @@ module tb_canc_env
     OP_HELD,
     OP_ZERO,
     OP_ZERO_AND_POST,
+    OP_ZERO_NOW,
     OP_BYPASS,
     OP_AUX_SEL,
     OP_RESYNC,
@@ -58,6 +59,7 @@ module tb_canc_env
   logic      [USER_W-1:0]              qrd_canc_post_beam;
   logic      [ N_SUB-1:0]              qrd_canc_post_mask;
   logic      [N_USER-1:0]              qrd_canc_zero;
+  logic      [N_USER-1:0]              top_canc_zero;
   logic      [N_USER-1:0]              canc_qrd_flip;
   logic      [N_USER-1:0]              canc_wbank_sat;
   dln_cpx_t  [N_USER-1:0][ N_LANE-1:0] canc_sfb_data;
@@ -85,6 +87,7 @@ module tb_canc_env
       .qrd_canc_post_beam (qrd_canc_post_beam),
       .qrd_canc_post_mask (qrd_canc_post_mask),
       .qrd_canc_zero      (qrd_canc_zero),
+      .top_canc_zero      (top_canc_zero),
       .canc_qrd_flip      (canc_qrd_flip),
       .canc_wbank_sat     (canc_wbank_sat),
       .canc_sfb_data      (canc_sfb_data),
@@ -121,6 +124,9 @@ module tb_canc_env
   int unsigned split_count;
   int unsigned zero_count;
   int unsigned zero_win_count;
+  int unsigned zero_now_count;
+  int unsigned zero_now_start_count;
+  int unsigned zero_meets_post_count;
   int unsigned bypass_count;
   int unsigned partial_sel_count;
   int unsigned cancel_count;
@@ -243,15 +249,22 @@ module tb_canc_env
     aux_weight_t swap;
     bit swap_known;
     int unsigned partner;
+    logic [N_USER-1:0] zero_applied;
 
-    // Requests from earlier cycles take effect as a frame starts
+    // Requests from earlier cycles, and frame-aligned zero requests of this
+    // cycle, take effect as a frame starts
+    zero_applied = '0;
     if (comb_canc_side.slot == 0) begin
       for (int unsigned u = 0; u < N_USER; u++) begin
-        if (ref_zero_pend[u]) begin
+        if (ref_zero_pend[u] || top_canc_zero[u]) begin
           for (int unsigned k = 0; k < N_SUB; k++) begin
             ref_zero[u][k] = 1'b1;
           end
+          zero_applied[u] = 1'b1;
           zero_count++;
+          if (top_canc_zero[u]) begin
+            zero_now_start_count++;
+          end
           if (ref_post_pend[u]) begin
             zero_win_count++;
           end
@@ -271,12 +284,16 @@ module tb_canc_env
               end
             end
           end
+          flip_count++;
+        end
+
+        // A post taken at the frame start, applied or dropped, answers with a flip
+        if (ref_post_pend[u]) begin
           if (flip_open[u]) begin
-            fail($sformatf("beam %0d flips again before its last flip was reported", u));
+            fail($sformatf("beam %0d takes a post before its last flip was reported", u));
           end
           flip_open[u] = 1'b1;
           flip_due[u]  = cycle;
-          flip_count++;
         end
         ref_zero_pend[u] = 1'b0;
         ref_post_pend[u] = 1'b0;
@@ -315,6 +332,16 @@ module tb_canc_env
     for (int unsigned u = 0; u < N_USER; u++) begin
       if (qrd_canc_zero[u]) begin
         ref_zero_pend[u] = 1'b1;
+      end
+      if (top_canc_zero[u]) begin
+        zero_now_count++;
+        if (comb_canc_side.slot != 0) begin
+          ref_zero_pend[u] = 1'b1;
+        end
+      end
+      if (zero_applied[u] && qrd_canc_post_en && qrd_canc_post_beam == USER_W'(u)) begin
+        ref_zero_pend[u] = 1'b1;
+        zero_meets_post_count++;
       end
     end
 
@@ -381,7 +408,7 @@ module tb_canc_env
     for (int unsigned u = 0; u < N_USER; u++) begin
       if (canc_qrd_flip[u]) begin
         if (!flip_open[u]) begin
-          fail($sformatf("beam %0d flip pulse without an applied post", u));
+          fail($sformatf("beam %0d flip pulse without a post taken", u));
         end
         flip_open[u] = 1'b0;
       end else if (flip_open[u] && cycle > flip_due[u] + FLIP_WINDOW) begin
@@ -485,6 +512,23 @@ module tb_canc_env
     qrd_canc_zero = '0;
   endtask
 
+  task automatic zero_now(input int unsigned u);
+    top_canc_zero[u] = 1'b1;
+    wait_cycles(1);
+    top_canc_zero = '0;
+  endtask
+
+  // Post and frame-aligned zero in one cycle
+  task automatic post_and_zero_now(input int unsigned u, input logic [N_SUB-1:0] mask);
+    qrd_canc_post_en   = 1'b1;
+    qrd_canc_post_beam = USER_W'(u);
+    qrd_canc_post_mask = mask;
+    top_canc_zero[u]   = 1'b1;
+    wait_cycles(1);
+    qrd_canc_post_en = 1'b0;
+    top_canc_zero    = '0;
+  endtask
+
   // Restrict a mask to subbands whose shadow holds known weights
   function automatic logic [N_SUB-1:0] known_mask(input int unsigned u,
                                                   input logic [N_SUB-1:0] mask);
@@ -512,39 +556,43 @@ module tb_canc_env
     int unsigned held;
     logic [N_SUB-1:0] mask;
 
-    done_o              = 1'b0;
-    errors              = 0;
-    cycle               = 0;
-    latency_known       = 1'b0;
-    mark_sent           = 1'b0;
-    compare_count       = 0;
-    clip_count          = 0;
-    plain_count         = 0;
-    flip_count          = 0;
-    split_count         = 0;
-    zero_count          = 0;
-    zero_win_count      = 0;
-    bypass_count        = 0;
-    partial_sel_count   = 0;
-    gen                 = '0;
-    frame_valid         = 1'b0;
-    resync_req          = 1'b0;
-    data_mode           = 0;
-    next_tag            = MARK_TAG;
-    comb_canc_main      = '0;
-    comb_canc_aux       = '0;
-    comb_canc_sat       = '0;
-    comb_canc_epoch     = '0;
-    wbank_canc_bypass   = '0;
-    wbank_canc_aux_sel  = '1;
-    qrd_canc_wr_en      = 1'b0;
-    qrd_canc_wr_beam    = '0;
-    qrd_canc_wr_subband = '0;
-    qrd_canc_wr_weight  = '0;
-    qrd_canc_post_en    = 1'b0;
-    qrd_canc_post_beam  = '0;
-    qrd_canc_post_mask  = '0;
-    qrd_canc_zero       = '0;
+    done_o                = 1'b0;
+    errors                = 0;
+    cycle                 = 0;
+    latency_known         = 1'b0;
+    mark_sent             = 1'b0;
+    compare_count         = 0;
+    clip_count            = 0;
+    plain_count           = 0;
+    flip_count            = 0;
+    split_count           = 0;
+    zero_count            = 0;
+    zero_win_count        = 0;
+    zero_now_count        = 0;
+    zero_now_start_count  = 0;
+    zero_meets_post_count = 0;
+    bypass_count          = 0;
+    partial_sel_count     = 0;
+    gen                   = '0;
+    frame_valid           = 1'b0;
+    resync_req            = 1'b0;
+    data_mode             = 0;
+    next_tag              = MARK_TAG;
+    comb_canc_main        = '0;
+    comb_canc_aux         = '0;
+    comb_canc_sat         = '0;
+    comb_canc_epoch       = '0;
+    wbank_canc_bypass     = '0;
+    wbank_canc_aux_sel    = '1;
+    qrd_canc_wr_en        = 1'b0;
+    qrd_canc_wr_beam      = '0;
+    qrd_canc_wr_subband   = '0;
+    qrd_canc_wr_weight    = '0;
+    qrd_canc_post_en      = 1'b0;
+    qrd_canc_post_beam    = '0;
+    qrd_canc_post_mask    = '0;
+    qrd_canc_zero         = '0;
+    top_canc_zero         = '0;
     reset_reference();
 
     rst_n = 1'b0;
@@ -601,6 +649,32 @@ module tb_canc_env
     write_and_post(user, '0, '1);
     wait_cycles(2 * N_SLOT);
 
+    // Frame-aligned zero in the first slot of a frame, then inside a frame
+    user = $urandom_range(N_USER - 1);
+    $display("[%s] frame-aligned zero of beam %0d at a frame start and inside a frame", NAME, user);
+    write_and_post(user, '1, '1);
+    wait_cycles(2 * N_SLOT);
+    wait_slot(0, 0);
+    zero_now(user);
+    wait_cycles(N_SLOT);
+    write_and_post(user, '0, '1);
+    wait_cycles(2 * N_SLOT);
+    wait_slot(5, 5);
+    zero_now(user);
+    wait_cycles(2 * N_SLOT);
+
+    // A post that arrives as a frame-aligned zero applies is dropped at the next frame start
+    user = $urandom_range(N_USER - 1);
+    $display("[%s] post of beam %0d in the cycle its zero applies", NAME, user);
+    write_and_post(user, '1, '1);
+    wait_cycles(2 * N_SLOT);
+    wait_post_done(user);
+    wait_slot(0, 0);
+    post_and_zero_now(user, '1);
+    wait_cycles(2 * N_SLOT);
+    write_and_post(user, '0, '1);
+    wait_cycles(2 * N_SLOT);
+
     // Bypass and auxiliary selection
     $display("[%s] bypass every beam", NAME);
     wbank_canc_bypass = '1;
@@ -645,6 +719,39 @@ module tb_canc_env
           wait_cycles($urandom_range(6));
           zero(user);
         end
+        OP_ZERO_NOW: begin
+          // Frame-aligned zero near a frame start, with or without a post
+          wait_post_done(user);
+          mask = N_SUB'($urandom());
+          for (int unsigned k = 0; k < N_SUB; k++) begin
+            if (mask[k]) begin
+              write_shadow(user, k);
+            end
+          end
+          case ($urandom_range(
+              3
+          ))
+            0: begin
+              wait_slot(N_SLOT - 2, N_SLOT - 1);
+              post(user, known_mask(user, mask));
+              zero_now(user);
+            end
+            1: begin
+              wait_slot(0, 1);
+              post_and_zero_now(user, known_mask(user, mask));
+            end
+            2: begin
+              wait_slot(0, 0);
+              zero_now(user);
+              post(user, known_mask(user, mask));
+            end
+            default: begin
+              post(user, known_mask(user, mask));
+              wait_cycles($urandom_range(2 * N_SLOT));
+              zero_now(user);
+            end
+          endcase
+        end
         OP_BYPASS: wbank_canc_bypass = N_USER'($urandom()) & N_USER'($urandom());
         OP_AUX_SEL: begin
           for (int unsigned u = 0; u < N_USER; u++) begin
@@ -685,7 +792,8 @@ module tb_canc_env
 
     // Require every case to have happened
     if (clip_count == 0 || plain_count == 0 || flip_count == 0 || split_count == 0 ||
-        zero_win_count == 0 || bypass_count == 0 || partial_sel_count == 0) begin
+        zero_win_count == 0 || bypass_count == 0 || partial_sel_count == 0 ||
+        zero_now_start_count == 0 || zero_meets_post_count == 0) begin
       fail($sformatf(
            "missing case: %0d clipped, %0d unclipped, %0d flips, %0d split lanes",
            clip_count,
@@ -699,14 +807,21 @@ module tb_canc_env
            bypass_count,
            partial_sel_count
            ));
+      fail($sformatf(
+           "missing case: %0d frame-aligned zeros at a frame start, %0d posts meeting a zero",
+           zero_now_start_count,
+           zero_meets_post_count
+           ));
     end
     if (!latency_known || compare_count < 1000) begin
       fail($sformatf("only %0d cycles compared", compare_count));
     end
     $display("[%s] %0d cycles compared, %0d clipped samples, %0d flips, %0d split lanes", NAME,
              compare_count, clip_count, flip_count, split_count);
-    $display("[%s] %0d zero requests, %0d zero wins, %0d errors", NAME, zero_count, zero_win_count,
+    $display("[%s] %0d zeros applied, %0d zero wins, %0d errors", NAME, zero_count, zero_win_count,
              errors);
+    $display("[%s] %0d frame-aligned zero requests, %0d at a frame start, %0d met by a post", NAME,
+             zero_now_count, zero_now_start_count, zero_meets_post_count);
     errors_o = errors;
     done_o   = 1'b1;
   end

@@ -15,7 +15,8 @@ module dln_comb_chk
     input dln_pend_t [  N_USER:0]              wbank_comb_pend,
     input logic      [N_BEAM-1:0]              comb_wbank_sat,
     input dln_side_t                           comb_canc_side,
-    input logic      [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch
+    input logic      [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch,
+    input logic                                comb_snap_aux_switch
 );
 
   // Apply a commit only as its frame starts
@@ -48,6 +49,11 @@ module dln_comb_chk
       comb_canc_epoch
   ))
   else $error("comb: epoch changed inside a frame");
+
+  // Mark an auxiliary switch on the first slot of its frame
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    comb_snap_aux_switch |-> (comb_canc_side.slot == '0))
+  else $error("comb: auxiliary switch pulse outside slot 0");
 
   // Report saturation only for valid frames
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -71,15 +71,24 @@ module dln_snap_chk
     snap_qrd_issue.valid == (settled_q && (32'(snap_qrd_issue.problem) < N_PROB)))
   else $error("snap: issue valid wrong for problem %0d", snap_qrd_issue.problem);
 
-  // Skip only on a pass-0 issue, and count every one
+  // Skip only on a pass-0 issue, and count every one that is not held for a restart
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snap_qrd_issue.skip |-> snap_qrd_issue.valid && (snap_qrd_issue.pass == '0))
   else $error("snap: skip outside a pass-0 issue");
 
   for (genvar u = 0; u < N_USER; u++) begin : g_beam
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      snap_wbank_skip[u] == (snap_qrd_issue.skip && (beam_now == u)))
-    else $error("snap: skip count of beam %0d does not match the issue", u);
+      snap_wbank_skip[u] |-> snap_qrd_issue.skip && (beam_now == u))
+    else $error("snap: skip count of beam %0d without its skip", u);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_first_p0 && !issue_hold_p0 |-> ##ISSUE_LAT
+          (snap_qrd_issue.skip && (beam_now == u)) == snap_wbank_skip[u])
+    else $error("snap: skip of beam %0d not counted", u);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_first_p0 && issue_hold_p0 |-> ##ISSUE_LAT !snap_wbank_skip[u])
+    else $error("snap: held issue of beam %0d counted as a skip", u);
 
     // Restart pulse sits right before the beam's first pass-0 issue
     assert property (@(posedge clk_i) disable iff (!rst_ni)

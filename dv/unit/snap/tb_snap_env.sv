@@ -256,6 +256,7 @@ module tb_snap_env
     int round;
     bit hold;
     bit restart;
+    bit counted_skip;
     bit [N_USER-1:0] restart_expect;
     int last;
     int match_count;
@@ -266,6 +267,7 @@ module tb_snap_env
     logic [N_AUX-1:0] sel;
 
     restart_expect = '0;
+    counted_skip   = 1'b0;
 
     // Schedule
     if (t < FIRST_ISSUE) begin
@@ -295,7 +297,7 @@ module tb_snap_env
     // Round whose snapshots this cycle's reads see
     while (round_start.exists(
         ready_round + 2
-    ) && round_start[ready_round+2] <= t - ISSUE_LAG) begin
+    ) && round_start[ready_round+2] + longint'(ISSUE_LAG) <= t) begin
       ready_round++;
     end
 
@@ -314,7 +316,7 @@ module tb_snap_env
       // Requests old enough to reach this issue
       last = -1;
       foreach (pending[beam][i]) begin
-        if (pending[beam][i].at <= t - HOLD_LAG) begin
+        if (pending[beam][i].at + longint'(HOLD_LAG) <= t) begin
           last = i;
         end
       end
@@ -438,19 +440,20 @@ module tb_snap_env
       if (snap_qrd_issue.skip) begin
         skipped++;
       end
+      counted_skip = snap_qrd_issue.skip && !hold;
       if (restart) begin
         restarts++;
       end
     end
 
-    // Restart pulse one cycle before the beam's first issue, skip count with every skip
+    // Restart pulse one cycle before the beam's first issue, skip count with every skip that
+    // is not a hold
     for (int u = 0; u < N_USER; u++) begin
       if (reset_prev[u] != restart_expect[u]) begin
         fail($sformatf(
              "beam %0d restart pulse %0d, expected %0d", u, reset_prev[u], restart_expect[u]));
       end
-      if (snap_wbank_skip[u] != (snap_qrd_issue.skip && int'(snap_qrd_issue.problem) / N_SUB == u))
-      begin
+      if (snap_wbank_skip[u] != (counted_skip && int'(snap_qrd_issue.problem) / N_SUB == u)) begin
         fail($sformatf("beam %0d skip count pulse wrong", u));
       end
     end

@@ -86,6 +86,35 @@ def main():
     print(f"check: {len(irq_fields)} interrupt bits")
     for position, field in irq_fields:
         expect(macros.get(f"DLN_IRQ_{field}") == 1 << int(position), f"DLN_IRQ_{field}")
+    expect(macros.get("DLN_IRQ_ALL") == sum(1 << int(p) for p, _ in irq_fields), "DLN_IRQ_ALL")
+
+    # Solver controls: reset values, word width and fields
+    for name in ("DELTA", "R_FLOOR"):
+        expect(macros.get(f"DLN_{name}_RESET") == int(by_name[name][3], 16), f"DLN_{name}_RESET")
+        width = re.match(r"(\d+):0 ", by_name[name][4])
+        expect(width is not None and
+               macros.get("DLN_SOLVER_WORD_MASK") == (1 << (int(width.group(1)) + 1)) - 1,
+               f"DLN_SOLVER_WORD_MASK for {name}")
+    adapt_text = by_name["ADAPT_CTRL[b]"][4]
+    single = re.findall(r"(?<![:\d])(\d+) ``(\w+)``", adapt_text)
+    ranges = re.findall(r"(\d+):(\d+) ``(\w+)``", adapt_text)
+    print(f"check: {len(single) + len(ranges) + 1} ADAPT_CTRL fields")
+    for position, field in single:
+        expect(macros.get(f"DLN_ADAPT_{field}") == 1 << int(position), f"DLN_ADAPT_{field}")
+    for high, low, field in ranges:
+        prefix = "DLN_ADAPT_" + field.removesuffix("_SHIFT")
+        mask = ((1 << (int(high) - int(low) + 1)) - 1) << int(low)
+        expect(macros.get(f"{prefix}_SHIFT") == int(low), f"{prefix}_SHIFT")
+        expect(macros.get(f"{prefix}_MASK") == mask, f"{prefix}_MASK")
+    aux_low = re.search(r"``16 \+ N_AUX - 1``:(\d+) ``AUX_SEL``", adapt_text)
+    expect(aux_low is not None and macros.get("DLN_ADAPT_AUX_SEL_SHIFT") == int(aux_low.group(1))
+           and macros.get("DLN_ADAPT_AUX_SEL_MASK") == 0xFF << int(aux_low.group(1)),
+           "DLN_ADAPT_AUX_SEL")
+    status_fields = re.findall(r"(?<![:\d])(\d+) ``(\w+)``", by_name["SOLVER_STATUS[u]"][4])
+    expect(len(status_fields) == 1, "SOLVER_STATUS fields")
+    for position, field in status_fields:
+        expect(macros.get(f"DLN_SOLVER_STATUS_{field}") == 1 << int(position),
+               f"DLN_SOLVER_STATUS_{field}")
 
     # Target bits of COMMIT
     commit_text = by_name["COMMIT"][4]

@@ -3,6 +3,7 @@
 module tb_wbank_env
   import dln_pkg::*;
   import dln_wbank_pkg::*;
+  import dln_qrd_pkg::*;
   import tb_wbank_pkg::*;
 #(
     parameter  int unsigned        N_ELEM    = 32,
@@ -26,39 +27,46 @@ module tb_wbank_env
   localparam logic [31:0] ALL_TARGETS = USER_BITS | BIT_AUX | BIT_CAL | BIT_MASK;
 
   // Unit ports other than the firmware bus
-  logic                                               rst_n;
-  logic                                               irq;
-  logic                                               init_done;
-  dln_timebase_t                                      time_base;
-  logic          [TIME_W-1:0]                         sync_time;
-  logic          [N_ELEM-1:0]                         lane_en;
-  logic          [      15:0]                         link_drop_cycles;
-  dln_wgt_t      [       1:0][N_ELEM-1:0]             cal;
-  dln_pend_t                                          pend_cal;
-  dln_pend_t                                          pend_mask;
-  logic          [N_ELEM-1:0]                         mask_next;
-  logic                                               rd_en;
-  logic          [SLOT_W-1:0]                         rd_slot;
-  logic          [  N_USER:0]                         rd_bank;
-  dln_wgt_t      [N_BEAM-1:0][N_LANE-1:0][N_ELEM-1:0] weight;
-  dln_pend_t     [  N_USER:0]                         comb_pend;
-  logic          [N_USER-1:0][ N_AUX-1:0]             aux_sel;
-  logic          [N_USER-1:0]                         bypass;
+  logic                                                         rst_n;
+  logic                                                         irq;
+  logic                                                         init_done;
+  dln_timebase_t                                                time_base;
+  logic          [    TIME_W-1:0]                               sync_time;
+  logic          [    N_ELEM-1:0]                               lane_en;
+  logic          [          15:0]                               link_drop_cycles;
+  dln_wgt_t      [           1:0][      N_ELEM-1:0]             cal;
+  dln_pend_t                                                    pend_cal;
+  dln_pend_t                                                    pend_mask;
+  logic          [    N_ELEM-1:0]                               mask_next;
+  logic                                                         rd_en;
+  logic          [    SLOT_W-1:0]                               rd_slot;
+  logic          [      N_USER:0]                               rd_bank;
+  dln_wgt_t      [    N_BEAM-1:0][      N_LANE-1:0][N_ELEM-1:0] weight;
+  dln_pend_t     [      N_USER:0]                               comb_pend;
+  logic          [    N_USER-1:0][       N_AUX-1:0]             aux_sel;
+  logic          [    N_USER-1:0]                               bypass;
+  logic          [    N_USER-1:0][             3:0]             input_shift;
+  logic          [    N_USER-1:0][       N_AUX-1:0]             snap_aux_sel;
+  logic          [    N_USER-1:0]                               adapt_reset;
+  logic          [    N_USER-1:0][QRD_LAMBDA_W-1:0]             lambda_shift;
+  logic          [    N_USER-1:0][       N_AUX-1:0]             qrd_aux_sel;
+  logic          [QRD_DIAG_W-1:0]                               delta;
+  logic          [QRD_DIAG_W-1:0]                               r_floor;
 
   // Ingress model
-  logic                                               req_sync;
-  logic                                               req_release;
-  logic                                               ing_started_q;
-  logic                                               ing_running_q;
-  logic                                               ing_aligning_q;
-  logic                                               ing_sync_q;
-  logic                                               ing_release_q;
-  logic          [ GEN_W-1:0]                         ing_gen_q;
-  logic          [TIME_W-1:0]                         ing_now_q;
-  logic                                               ing_cal_sel_q;
-  logic                                               ing_cal_applied_q;
-  logic                                               ing_mask_applied_q;
-  logic          [N_ELEM-1:0]                         ing_mask_active_q;
+  logic                                                         req_sync;
+  logic                                                         req_release;
+  logic                                                         ing_started_q;
+  logic                                                         ing_running_q;
+  logic                                                         ing_aligning_q;
+  logic                                                         ing_sync_q;
+  logic                                                         ing_release_q;
+  logic          [     GEN_W-1:0]                               ing_gen_q;
+  logic          [    TIME_W-1:0]                               ing_now_q;
+  logic                                                         ing_cal_sel_q;
+  logic                                                         ing_cal_applied_q;
+  logic                                                         ing_mask_applied_q;
+  logic          [    N_ELEM-1:0]                               ing_mask_active_q;
 
   // Beamformer model
   typedef struct packed {
@@ -67,30 +75,32 @@ module tb_wbank_env
     logic [TIME_W-1:0] now;
   } frame_t;
 
-  frame_t                   comb_pipe_q         [COMB_LAT];
-  logic        [  N_USER:0] comb_bank_q;
-  logic        [  N_USER:0] comb_applied_q;
-  logic        [SLOT_W-1:0] comb_slot_q;
-  logic                     peek;
-  logic                     peek_bank;
-  logic        [SLOT_W-1:0] peek_slot;
+  frame_t                     comb_pipe_q         [COMB_LAT];
+  logic          [  N_USER:0] comb_bank_q;
+  logic          [  N_USER:0] comb_applied_q;
+  logic          [SLOT_W-1:0] comb_slot_q;
+  logic                       peek;
+  logic                       peek_bank;
+  logic          [SLOT_W-1:0] peek_slot;
 
   // Event sources
-  int unsigned              event_rate;
-  logic        [N_ELEM-1:0] ev_gap;
-  logic        [N_ELEM-1:0] ev_underrun;
-  logic        [N_ELEM-1:0] ev_overrun;
-  logic        [N_ELEM-1:0] ev_link_drop;
-  logic        [N_BEAM-1:0] ev_comb_sat;
-  logic        [N_USER-1:0] ev_canc_sat;
-  logic        [N_USER-1:0] ev_out_drop;
-  logic        [N_ELEM-1:0] force_overrun;
+  int unsigned                event_rate;
+  logic          [N_ELEM-1:0] ev_gap;
+  logic          [N_ELEM-1:0] ev_underrun;
+  logic          [N_ELEM-1:0] ev_overrun;
+  logic          [N_ELEM-1:0] ev_link_drop;
+  logic          [N_BEAM-1:0] ev_comb_sat;
+  logic          [N_USER-1:0] ev_canc_sat;
+  logic          [N_USER-1:0] ev_out_drop;
+  logic          [N_USER-1:0] ev_skip;
+  dln_qrd_stat_t [N_USER-1:0] ev_stat;
+  logic          [N_ELEM-1:0] force_overrun;
 
-  int unsigned              local_errors;
-  int unsigned              seed;
-  int unsigned              random_ops;
-  bit                       table_check_request;
-  int unsigned              table_mismatches;
+  int unsigned                local_errors;
+  int unsigned                seed;
+  int unsigned                random_ops;
+  bit                         table_check_request;
+  int unsigned                table_mismatches;
 
   tb_wbank_bus bus (.clk(clk));
   tb_wbank_driver drv;
@@ -172,6 +182,15 @@ module tb_wbank_env
       .wbank_canc_aux_sel            (aux_sel),
       .wbank_canc_bypass             (bypass),
       .canc_wbank_sat                (ev_canc_sat),
+      .wbank_snap_input_shift        (input_shift),
+      .wbank_snap_aux_sel            (snap_aux_sel),
+      .wbank_snap_reset              (adapt_reset),
+      .snap_wbank_skip               (ev_skip),
+      .wbank_qrd_lambda_shift        (lambda_shift),
+      .wbank_qrd_aux_sel             (qrd_aux_sel),
+      .wbank_qrd_delta               (delta),
+      .wbank_qrd_r_floor             (r_floor),
+      .qrd_wbank_stat                (ev_stat),
       .sfb_wbank_drop                (ev_out_drop)
   );
 
@@ -233,6 +252,8 @@ module tb_wbank_env
       .ev_comb_sat         (ev_comb_sat),
       .ev_canc_sat         (ev_canc_sat),
       .ev_out_drop         (ev_out_drop),
+      .ev_skip             (ev_skip),
+      .solver_stat         (ev_stat),
       .comb_bank           (comb_bank_q),
       .comb_applied        (comb_applied_q),
       .dut_sync_time       (sync_time),
@@ -244,7 +265,14 @@ module tb_wbank_env
       .dut_mask_next       (mask_next),
       .dut_comb_pend       (comb_pend),
       .dut_aux_sel         (aux_sel),
-      .dut_bypass          (bypass)
+      .dut_bypass          (bypass),
+      .dut_snap_input_shift(input_shift),
+      .dut_snap_aux_sel    (snap_aux_sel),
+      .dut_snap_reset      (adapt_reset),
+      .dut_qrd_lambda_shift(lambda_shift),
+      .dut_qrd_aux_sel     (qrd_aux_sel),
+      .dut_qrd_delta       (delta),
+      .dut_qrd_r_floor     (r_floor)
   );
 
   // ---------------------------------------------------------------------------
@@ -343,6 +371,22 @@ module tb_wbank_env
     for (int u = 0; u < N_USER; u++) begin
       ev_canc_sat[u] <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       ev_out_drop[u] <= (event_rate != 0) && ($urandom % 1000 < event_rate);
+    end
+  end
+
+  // Solver events, and a fault level that toggles now and then
+  always @(posedge clk) begin
+    for (int u = 0; u < N_USER; u++) begin
+      ev_skip[u]             <= (event_rate != 0) && ($urandom % 1000 < event_rate);
+      ev_stat[u].skip_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
+      ev_stat[u].fault_event <= (event_rate != 0) && ($urandom % 1000 < event_rate);
+      ev_stat[u].held_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
+      ev_stat[u].post_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
+      if (!rst_n) begin
+        ev_stat[u].fault <= 1'b0;
+      end else if (event_rate != 0 && ($urandom % 1000 < event_rate)) begin
+        ev_stat[u].fault <= !ev_stat[u].fault;
+      end
     end
   end
 
@@ -511,7 +555,9 @@ module tb_wbank_env
         REG_COMMIT_TIME_LO,
         REG_COMMIT_TIME_HI,
         REG_MASK_SHADOW,
-        REG_IRQ_ENABLE
+        REG_IRQ_ENABLE,
+        REG_DELTA,
+        REG_R_FLOOR
     };
     logic [11:0] ro_regs[$] = '{
         REG_ID,
@@ -524,7 +570,8 @@ module tb_wbank_env
         REG_AXI_OPEN,
         REG_EPOCH_USER,
         REG_EPOCH_OTHER,
-        REG_MASK_ACTIVE
+        REG_MASK_ACTIVE,
+        REG_SOLVER_STATUS
     };
     $display("[%s] registers: reset values, fields, read-only writes", NAME);
     read_all();
@@ -536,6 +583,10 @@ module tb_wbank_env
     check(value == 32'((64'd1 << N_ELEM) - 1), "LANE_EN reset");
     drv.read_reg(REG_LINK_DROP_CYCLES, value);
     check(value == 64, "LINK_DROP_CYCLES reset");
+    drv.read_reg(REG_DELTA, value);
+    check(value == 32'h400, "DELTA reset");
+    drv.read_reg(REG_R_FLOOR, value);
+    check(value == 32'h800, "R_FLOOR reset");
 
     // Random values into every read-write register
     repeat (3) begin
@@ -558,6 +609,54 @@ module tb_wbank_env
     drv.write_ok(REG_LANE_EN, '1);
   endtask
 
+  // ADAPT_CTRL.RESET pulses the beam's reset once, one cycle after the write, and reads as zero
+  task automatic test_adapt_reset();
+    logic        [31:0] value;
+    logic        [31:0] word;
+    int unsigned        pulses   [N_USER];
+    int unsigned        expected [N_USER];
+    bit                 counting;
+    $display("[%s] adapt reset requests", NAME);
+    pulses   = '{default: 0};
+    expected = '{default: 0};
+    counting = 1;
+    fork
+      while (counting) begin
+        @(negedge clk);
+        for (int u = 0; u < N_USER; u++) pulses[u] += adapt_reset[u];
+      end
+      begin
+        for (int u = 0; u < N_USER; u++) begin
+          word = 32'h0000_0091 | (32'(u + 3) << 8) | (32'($urandom) & (32'((1 << N_AUX) - 1) << 16));
+          drv.write_ok(REG_ADAPT_CTRL + 12'(4 * u), word | 32'h2);
+          expected[u]++;
+          drv.read_reg(REG_ADAPT_CTRL + 12'(4 * u), value);
+          check(value == word, $sformatf(
+                "ADAPT_CTRL[%0d] %08h after a reset, expected %08h", u, value, word));
+          check(input_shift[u] == 4'(u + 3) && qrd_aux_sel[u] == word[16+:N_AUX], $sformatf(
+                "beam %0d controls after the reset write", u));
+        end
+
+        // Writes without the bit, and requests to every beam in turn
+        for (int u = 0; u < N_USER; u++) drv.write_ok(REG_ADAPT_CTRL + 12'(4 * u), 32'h0000_0391);
+        repeat (3) begin
+          int unsigned beam = $urandom % N_USER;
+          drv.write_ok(REG_ADAPT_CTRL + 12'(4 * beam), 32'h0000_0393 | (32'(beam + 1) << 16));
+          expected[beam]++;
+        end
+        repeat (4) @(posedge clk);
+        counting = 0;
+      end
+    join
+    for (int u = 0; u < N_USER; u++) begin
+      check(pulses[u] == expected[u], $sformatf(
+            "beam %0d: %0d reset pulses, expected %0d", u, pulses[u], expected[u]));
+    end
+    for (int u = 0; u < N_USER; u++) begin
+      drv.write_ok(REG_ADAPT_CTRL + 12'(4 * u), 32'h0000_0391 | (32'(u + 1) << 16));
+    end
+  endtask
+
   // Read every register in the map; the model checks each value
   task automatic read_all();
     logic [31:0] value;
@@ -569,6 +668,15 @@ module tb_wbank_env
     for (int b = 0; b < N_BEAM; b++) drv.apb_read(REG_COMB_SAT + 12'(4 * b), value, error);
     for (int u = 0; u < N_USER; u++) drv.apb_read(REG_CANC_SAT + 12'(4 * u), value, error);
     for (int u = 0; u < N_USER; u++) drv.apb_read(REG_OUT_DROP + 12'(4 * u), value, error);
+    drv.apb_read(REG_DELTA, value, error);
+    drv.apb_read(REG_R_FLOOR, value, error);
+    for (int u = 0; u < N_USER; u++) begin
+      drv.apb_read(REG_SOLVER_STATUS + 12'(4 * u), value, error);
+      drv.apb_read(REG_SKIPS + 12'(4 * u), value, error);
+      drv.apb_read(REG_FAULTS + 12'(4 * u), value, error);
+      drv.apb_read(REG_HELD + 12'(4 * u), value, error);
+      drv.apb_read(REG_POSTS + 12'(4 * u), value, error);
+    end
     for (int e = 0; e < N_ELEM; e++) begin
       for (int c = 0; c < 4; c++) drv.apb_read(REG_LANE_STATS + 12'(16 * e + 4 * c), value, error);
     end
@@ -579,9 +687,14 @@ module tb_wbank_env
     logic [11:0] holes[$] = '{
         12'h058,
         12'h07C,
+        12'h09C,
+        12'h0A8,
+        12'h0AC,
+        12'h0A2,
+        12'h0C0,
         12'h0FC,
         12'h13C,
-        12'h160,
+        12'h1A0,
         12'h1FC,
         12'h400,
         12'hFFC,
@@ -594,8 +707,15 @@ module tb_wbank_env
     $display("[%s] unmapped addresses", NAME);
     holes.push_back(REG_ADAPT_CTRL + 12'(4 * N_USER));
     holes.push_back(REG_COMB_SAT + 12'(4 * N_BEAM));
-    holes.push_back(REG_OUT_DROP + 12'(4 * N_USER));
-    if (N_USER < 4) holes.push_back(REG_CANC_SAT + 12'(4 * N_USER));
+    if (N_USER < 4) begin
+      holes.push_back(REG_CANC_SAT + 12'(4 * N_USER));
+      holes.push_back(REG_OUT_DROP + 12'(4 * N_USER));
+      holes.push_back(REG_SOLVER_STATUS + 12'(4 * N_USER));
+      holes.push_back(REG_SKIPS + 12'(4 * N_USER));
+      holes.push_back(REG_FAULTS + 12'(4 * N_USER));
+      holes.push_back(REG_HELD + 12'(4 * N_USER));
+      holes.push_back(REG_POSTS + 12'(4 * N_USER));
+    end
     if (N_ELEM < 32) holes.push_back(REG_LANE_STATS + 12'(16 * N_ELEM));
     foreach (holes[i]) begin
       drv.apb_read(holes[i], value, error);
@@ -1025,16 +1145,19 @@ module tb_wbank_env
     logic [31:0] value;
     bit          error;
     $display("[%s] counters and interrupts", NAME);
-    drv.write_ok(REG_IRQ_ENABLE, 32'h3FF);
+    drv.write_ok(REG_IRQ_ENABLE, 32'h7FF);
     event_rate <= 20;
-    repeat (300) begin
-      int unsigned pick = $urandom % 4;
+    repeat (400) begin
+      int unsigned pick = $urandom % 6;
       case (pick)
         0:
         drv.apb_read(REG_LANE_STATS + 12'(16 * ($urandom % N_ELEM) + 4 * ($urandom % 4)), value,
                      error);
         1: drv.apb_read(REG_COMB_SAT + 12'(4 * ($urandom % N_BEAM)), value, error);
         2: drv.apb_read(REG_CANC_SAT + 12'(4 * ($urandom % N_USER)), value, error);
+        3:
+        drv.apb_read(REG_SKIPS + 12'(16 * ($urandom % 4) + 4 * ($urandom % N_USER)), value, error);
+        4: drv.apb_read(REG_SOLVER_STATUS + 12'(4 * ($urandom % N_USER)), value, error);
         default: drv.write_ok(REG_IRQ_STATUS, $urandom);
       endcase
     end
@@ -1141,8 +1264,15 @@ module tb_wbank_env
             drv.apb_write(REG_CANCEL, targets, error);
           end else if (pick < 12) begin
             drv.apb_write(REG_MASK_SHADOW, $urandom, error);
-          end else if (pick < 15) begin
+          end else if (pick < 14) begin
             drv.apb_read(12'(4 * ($urandom % 24)), value, error);
+          end else if (pick < 15) begin
+            int unsigned beam = $urandom % N_USER;
+            if ($urandom % 2 == 0) begin
+              drv.apb_write(REG_ADAPT_CTRL + 12'(4 * beam), $urandom, error);
+            end else begin
+              drv.apb_read(12'(32'h160 + 16 * ($urandom % 4) + 4 * beam), value, error);
+            end
           end else begin
             repeat ($urandom % 200) @(posedge clk);
             pulse_sync();
@@ -1208,6 +1338,7 @@ module tb_wbank_env
     void'($urandom(SEED + seed));
     test_reset("power-up");
     test_registers();
+    test_adapt_reset();
     test_unmapped();
     test_axi_reads();
     test_no_time();
@@ -1244,6 +1375,7 @@ module tb_wbank_env
     check(u_model.cov_lead_exact != 0, "no commit accepted exactly at the lead");
     check(u_model.cov_lead_short != 0, "no commit refused one sample short of the lead");
     check(u_model.sync_cancels != 0, "no sync cancel");
+    check(u_model.adapt_resets >= N_USER, "too few adapt reset requests");
     $display("[%s] met in one cycle: commit and AW %0d, commit and sync %0d, commit and apply %0d",
              NAME, u_model.cov_commit_meets_aw, u_model.cov_commit_meets_sync,
              u_model.cov_commit_meets_apply);

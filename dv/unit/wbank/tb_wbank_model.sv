@@ -3,6 +3,7 @@
 module tb_wbank_model
   import dln_pkg::*;
   import dln_wbank_pkg::*;
+  import dln_qrd_pkg::*;
 #(
     parameter  int unsigned N_ELEM = 32,
     parameter  int unsigned N_USER = 4,
@@ -66,6 +67,8 @@ module tb_wbank_model
     input logic          [N_BEAM-1:0] ev_comb_sat,
     input logic          [N_USER-1:0] ev_canc_sat,
     input logic          [N_USER-1:0] ev_out_drop,
+    input logic          [N_USER-1:0] ev_skip,
+    input dln_qrd_stat_t [N_USER-1:0] solver_stat,
     input logic          [  N_USER:0] comb_bank,
     input logic          [  N_USER:0] comb_applied,
 
@@ -78,7 +81,15 @@ module tb_wbank_model
     input logic      [N_ELEM-1:0]             dut_mask_next,
     input dln_pend_t [  N_USER:0]             dut_comb_pend,
     input logic      [N_USER-1:0][ N_AUX-1:0] dut_aux_sel,
-    input logic      [N_USER-1:0]             dut_bypass
+    input logic      [N_USER-1:0]             dut_bypass,
+
+    input logic [N_USER-1:0][             3:0] dut_snap_input_shift,
+    input logic [N_USER-1:0][       N_AUX-1:0] dut_snap_aux_sel,
+    input logic [N_USER-1:0]                   dut_snap_reset,
+    input logic [N_USER-1:0][QRD_LAMBDA_W-1:0] dut_qrd_lambda_shift,
+    input logic [N_USER-1:0][       N_AUX-1:0] dut_qrd_aux_sel,
+    input logic [      25:0]                   dut_qrd_delta,
+    input logic [      25:0]                   dut_qrd_r_floor
 );
 
   localparam logic [10:0] USER_BITS = 11'((1 << N_USER) - 1);
@@ -86,6 +97,8 @@ module tb_wbank_model
   localparam int unsigned BIT_AUX = 8;
   localparam int unsigned BIT_CAL = 9;
   localparam int unsigned BIT_MASK = 10;
+  localparam int unsigned N_IRQ_BITS = 11;
+  localparam logic [31:0] ADAPT_FIELDS = 32'h0000_0FF1 | (32'((1 << N_AUX) - 1) << 16);
 
   typedef struct {
     logic [10:0]       targets;
@@ -112,13 +125,20 @@ module tb_wbank_model
   logic            [           3:0] cancel_code;
   logic            [           3:0] sync_code;
   logic            [    N_ELEM-1:0] mask_shadow;
-  logic            [           9:0] irq_status;
-  logic            [           9:0] irq_enable;
+  logic            [N_IRQ_BITS-1:0] irq_status;
+  logic            [N_IRQ_BITS-1:0] irq_enable;
   logic            [          31:0] adapt                   [N_USER];
+  logic            [          25:0] delta;
+  logic            [          25:0] r_floor;
+  logic            [    N_USER-1:0] reset_due;
   longint unsigned                  lane_count              [N_ELEM] [     4];
   longint unsigned                  comb_sat_count          [N_BEAM];
   longint unsigned                  canc_sat_count          [N_USER];
   longint unsigned                  out_drop_count          [N_USER];
+  longint unsigned                  skips_count             [N_USER];
+  longint unsigned                  faults_count            [N_USER];
+  longint unsigned                  held_count              [N_USER];
+  longint unsigned                  posts_count             [N_USER];
   bit              [          31:0] table_word              [    ];
   logic            [          31:0] cal_word                [     2] [N_ELEM];
 
@@ -158,12 +178,13 @@ module tb_wbank_model
   int unsigned                      cov_lead_short;
   int unsigned                      cov_read_meets_event;
   int unsigned                      cov_clear_meets_event;
+  int unsigned                      adapt_resets;
   logic            [           3:0] last_commit_code;
   logic            [           3:0] last_cancel_code;
   logic            [          31:0] last_read;
   logic            [           1:0] last_bresp;
-  logic            [           9:0] irq_cleared;
-  logic            [           9:0] irq_events;
+  logic            [N_IRQ_BITS-1:0] irq_cleared;
+  logic            [N_IRQ_BITS-1:0] irq_events;
 
   function automatic void fail(input string what);
     errors++;
@@ -189,6 +210,13 @@ module tb_wbank_model
     irq_status     = '0;
     irq_enable     = '0;
     adapt          = '{default: '0};
+    delta          = 26'h400;
+    r_floor        = 26'h800;
+    reset_due      = '0;
+    skips_count    = '{default: 0};
+    faults_count   = '{default: 0};
+    held_count     = '{default: 0};
+    posts_count    = '{default: 0};
     lane_count     = '{default: 0};
     comb_sat_count = '{default: 0};
     canc_sat_count = '{default: 0};
@@ -267,9 +295,21 @@ module tb_wbank_model
       12'h04C: value = 32'(mask_active);
       12'h050: value = 32'(irq_status);
       12'h054: value = 32'(irq_enable);
+      12'h0A0: value = 32'(delta);
+      12'h0A4: value = 32'(r_floor);
       default: begin
         if (addr >= 12'h080 && addr < 12'h080 + 4 * N_USER) begin
           value = adapt[(addr-12'h080)/4];
+        end else if (addr >= 12'h0B0 && addr < 12'h0B0 + 4 * N_USER) begin
+          value = 32'(solver_stat[(addr-12'h0B0)/4].fault);
+        end else if (addr >= 12'h160 && addr < 12'h160 + 4 * N_USER) begin
+          value = sat_count(skips_count[(addr-12'h160)/4]);
+        end else if (addr >= 12'h170 && addr < 12'h170 + 4 * N_USER) begin
+          value = sat_count(faults_count[(addr-12'h170)/4]);
+        end else if (addr >= 12'h180 && addr < 12'h180 + 4 * N_USER) begin
+          value = sat_count(held_count[(addr-12'h180)/4]);
+        end else if (addr >= 12'h190 && addr < 12'h190 + 4 * N_USER) begin
+          value = sat_count(posts_count[(addr-12'h190)/4]);
         end else if (addr >= 12'h100 && addr < 12'h100 + 4 * N_BEAM) begin
           value = sat_count(comb_sat_count[(addr-12'h100)/4]);
         end else if (addr >= 12'h140 && addr < 12'h140 + 4 * N_USER) begin
@@ -303,6 +343,22 @@ module tb_wbank_model
       index = (addr - 12'h150) / 4;
       out_drop_count[index] = 0;
       has_event = ev_out_drop[index];
+    end else if (addr >= 12'h160 && addr < 12'h160 + 4 * N_USER) begin
+      index = (addr - 12'h160) / 4;
+      skips_count[index] = 0;
+      has_event = ev_skip[index];
+    end else if (addr >= 12'h170 && addr < 12'h170 + 4 * N_USER) begin
+      index = (addr - 12'h170) / 4;
+      faults_count[index] = 0;
+      has_event = solver_stat[index].fault_event;
+    end else if (addr >= 12'h180 && addr < 12'h180 + 4 * N_USER) begin
+      index = (addr - 12'h180) / 4;
+      held_count[index] = 0;
+      has_event = solver_stat[index].held_event;
+    end else if (addr >= 12'h190 && addr < 12'h190 + 4 * N_USER) begin
+      index = (addr - 12'h190) / 4;
+      posts_count[index] = 0;
+      has_event = solver_stat[index].post_event;
     end else if (addr >= 12'h200 && addr < 12'h200 + 16 * N_ELEM) begin
       index = (addr - 12'h200) / 16;
       lane_count[index][(addr/4)%4] = 0;
@@ -431,6 +487,17 @@ module tb_wbank_model
     for (int u = 0; u < N_USER; u++) begin
       if (dut_bypass[u] !== !adapt[u][0]) fail($sformatf("bypass %0d", u));
       if (dut_aux_sel[u] !== adapt[u][16+:N_AUX]) fail($sformatf("aux sel %0d", u));
+      if (dut_snap_aux_sel[u] !== adapt[u][16+:N_AUX]) fail($sformatf("snapshot aux sel %0d", u));
+      if (dut_qrd_aux_sel[u] !== adapt[u][16+:N_AUX]) fail($sformatf("solver aux sel %0d", u));
+      if (dut_snap_input_shift[u] !== adapt[u][11:8]) fail($sformatf("input shift %0d", u));
+      if (dut_qrd_lambda_shift[u] !== adapt[u][7:4]) fail($sformatf("lambda shift %0d", u));
+    end
+    if (dut_snap_reset !== reset_due) begin
+      fail($sformatf("adapt reset pulse %b expected %b", dut_snap_reset, reset_due));
+    end
+    if (dut_qrd_delta !== delta) fail($sformatf("delta %h expected %h", dut_qrd_delta, delta));
+    if (dut_qrd_r_floor !== r_floor) begin
+      fail($sformatf("R_FLOOR output %h expected %h", dut_qrd_r_floor, r_floor));
     end
     if (!aw_active) begin
       for (int k = 0; k < 2; k++) begin
@@ -530,13 +597,19 @@ module tb_wbank_model
       end
       12'h048: mask_shadow = pwdata[N_ELEM-1:0];
       12'h050: begin
-        irq_cleared = pwdata[9:0];
-        irq_status  = irq_status & ~pwdata[9:0];
+        irq_cleared = pwdata[N_IRQ_BITS-1:0];
+        irq_status  = irq_status & ~pwdata[N_IRQ_BITS-1:0];
       end
-      12'h054: irq_enable = pwdata[9:0];
+      12'h054: irq_enable = pwdata[N_IRQ_BITS-1:0];
+      12'h0A0: delta = pwdata[25:0];
+      12'h0A4: r_floor = pwdata[25:0];
       default: begin
         if (mapped && paddr >= 12'h080 && paddr < 12'h080 + 4 * N_USER) begin
-          adapt[(paddr-12'h080)/4] = pwdata & (32'h0000_0FF1 | (32'((1 << N_AUX) - 1) << 16));
+          adapt[(paddr-12'h080)/4] = pwdata & ADAPT_FIELDS;
+          if (pwdata[1]) begin
+            reset_due[(paddr-12'h080)/4] = 1'b1;
+            adapt_resets++;
+          end
         end
       end
     endcase
@@ -561,8 +634,9 @@ module tb_wbank_model
       reset_seen = 1;
     end else if (init_done && reset_seen) begin
       check_outputs();
+      reset_due = '0;
 
-      applied = '0;
+      applied   = '0;
       for (int u = 0; u <= N_USER; u++) begin
         if (comb_applied[u]) applied[(u<N_USER)?u : BIT_AUX] = 1;
       end
@@ -713,6 +787,10 @@ module tb_wbank_model
       for (int u = 0; u < N_USER; u++) begin
         canc_sat_count[u] += ev_canc_sat[u];
         out_drop_count[u] += ev_out_drop[u];
+        skips_count[u] += ev_skip[u];
+        faults_count[u] += solver_stat[u].fault_event;
+        held_count[u] += solver_stat[u].held_event;
+        posts_count[u] += solver_stat[u].post_event;
       end
 
       // Sticky status; an event in the clearing cycle leaves its bit set
@@ -723,6 +801,9 @@ module tb_wbank_model
       irq_events[IRQ_COMB_SAT] = |ev_comb_sat;
       irq_events[IRQ_CANC_SAT] = |ev_canc_sat;
       irq_events[IRQ_OUT_DROP] = |ev_out_drop;
+      for (int u = 0; u < N_USER; u++) begin
+        if (solver_stat[u].fault_event) irq_events[IRQ_SOLVER_FAULT] = 1;
+      end
       if ((irq_events & irq_cleared) != 0) cov_clear_meets_event++;
       irq_status |= irq_events;
     end

@@ -257,7 +257,7 @@ package tb_wbank_pkg;
     endtask
 
     task irq_clear_all();
-      write_ok(REG_IRQ_STATUS, 32'h3FF);
+      write_ok(REG_IRQ_STATUS, 32'h7FF);
     endtask
 
   endclass

@@ -1,0 +1,25 @@
+// Single-port RAM macro model, 256 words of 64 bits
+
+module fakeram_256x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  logic [63:0] mem_q[256];
+
+  // Write, or read with the output registered; a write leaves the output as it was
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_q[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem_q[addr_in];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,140 @@
+#!/usr/bin/env bash
+# Unit synthesis and static timing of the large build
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+out=${1:-build/synth}
+jobs=${SYNTH_JOBS:-$(nproc)}
+mkdir -p "$out"
+
+export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
+export CLOCK_PERIOD=2170
+export FILE_LIST=rtl/dln_large.f
+export SDC_FILE=syn/unit.sdc
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+
+# Slow-corner cells and every macro the RAM wrappers can place
+CELL_LIBS=""
+for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
+  CELL_LIBS+="$lib_dir/asap7sc7p5t_$group "
+done
+MACRO_LIBS=""
+for macro in fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+  fakeram_32x46 fakeram_256x64 fakeram_256x128 fakeram7_2048x39; do
+  MACRO_LIBS+="$lib_dir/$macro.lib "
+done
+export CELL_LIBS MACRO_LIBS
+
+# Check the tools and libraries
+for tool in yosys openroad verilator; do
+  command -v "$tool" > /dev/null || { echo "synth: $tool is not available"; exit 1; }
+done
+for lib in $CELL_LIBS $MACRO_LIBS; do
+  [ -f "$lib" ] || { echo "synth: missing library $lib"; exit 1; }
+done
+
+# Check the RAM wrappers as flops and as macro tiles
+for mode in flop macro; do
+  dir=$out/ramcheck-$mode
+  mkdir -p "$dir"
+  defines=()
+  [ "$mode" = macro ] && defines=(+define+DLN_RAM_MACROS syn/models/*.sv)
+  echo "synth: checking the RAM wrappers ($mode)"
+  if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -O1 \
+    --x-assign unique --x-initial unique --top-module tb_dln_ram \
+    rtl/dln_ram_1r1w.sv rtl/dln_ram_sp.sv "${defines[@]}" \
+    syn/test/tb_dln_ram_case.sv syn/test/tb_dln_ram.sv \
+    --Mdir "$dir/obj" -o ../Vtb > "$dir/build.log" 2>&1; then
+    tail -20 "$dir/build.log"
+    echo "synth: RAM check build FAILED ($mode)"
+    exit 1
+  fi
+  (cd "$dir" && ./Vtb +verilator+rand+reset+2 +verilator+seed+1) > "$dir/run.log" 2>&1 || true
+  grep "^ram check" "$dir/run.log" | sed 's/^/  /'
+  if ! grep -q "^TEST PASSED" "$dir/run.log"; then
+    echo "synth: RAM check FAILED ($mode)"
+    exit 1
+  fi
+done
+
+# Synthesize and time one unit: name, top, then parameters, extra sources and black boxes
+run_unit() {
+  local name=$1 top=$2
+  shift 2
+  local params=() files=() blackboxes=() arg
+  for arg in "$@"; do
+    case "$arg" in
+      file:*) grep -qx "${arg#file:}" "$FILE_LIST" || files+=("${arg#file:}") ;;
+      blackbox:*) blackboxes+=("${arg#blackbox:}") ;;
+      *) params+=("$arg") ;;
+    esac
+  done
+  local dir=$out/$name
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  local start=$SECONDS
+  echo "synth: $name started ($top ${params[*]})"
+
+  if ! UNIT_TOP=$top UNIT_DIR=$dir UNIT_PARAMS="${params[*]}" UNIT_FILES="${files[*]}" \
+    UNIT_BLACKBOXES="${blackboxes[*]}" TMPDIR=/tmp yosys -q -l "$dir/yosys.log" -c syn/synth_unit.tcl > /dev/null 2>&1; then
+    echo "synth: $name FAILED in Yosys (see $dir/yosys.log)"
+    grep -E "ERROR|error:" "$dir/yosys.log" | head -5 | sed 's/^/  /'
+    return 0
+  fi
+  if ! UNIT_TOP=$top UNIT_DIR=$dir openroad -no_splash -exit syn/sta_unit.tcl > "$dir/sta.log" 2>&1; then
+    echo "synth: $name FAILED in OpenROAD (see $dir/sta.log)"
+    grep -E "^Error" "$dir/sta.log" | head -5 | sed 's/^/  /'
+    return 0
+  fi
+  echo "synth: $name done in $((SECONDS - start)) s, worst slack $(awk '/^slack/ {print $2}' "$dir/timing.txt") ps"
+}
+export -f run_unit
+export out
+
+# Run the units in parallel, or only those named in SYNTH_UNITS
+units=$(grep -v '^\s*#' syn/units.list | awk -v only="${SYNTH_UNITS:-}" '
+  NF && (only == "" || index(" " only " ", " " $1 " "))')
+[ -n "$units" ] || { echo "synth: no unit matches '${SYNTH_UNITS:-}'"; exit 1; }
+echo "synth: $(wc -l <<< "$units") units, $jobs at a time, clock $CLOCK_PERIOD ps"
+xargs -P "$jobs" -L 1 bash -c 'run_unit "$@"' _ <<< "$units"
+
+# Tabulate cells, area, slack and the worst path of each unit
+summary=$out/summary.txt
+failed=0
+{
+  printf '%-12s %-36s %9s %11s %9s  %s\n' unit top cells "area um2" "slack ps" "worst path"
+  while read -r name top rest; do
+    dir=$out/$name
+    params=$(tr ' ' '\n' <<< "$rest" | { grep '=' || true; } | sed 's/^N_//' | paste -sd, -)
+    top="$top${params:+ ($params)}"
+    slack=$(awk '$1 == "slack" && $2 ~ /^-?[0-9.]+$/ {print $2}' "$dir/timing.txt" 2> /dev/null || true)
+    if [ -z "$slack" ]; then
+      printf '%-12s %-36s %9s %11s %9s  %s\n' "$name" "$top" - - FAILED "no slack line"
+      failed=$((failed + 1))
+      continue
+    fi
+    cells=$(awk '$NF == "cells" {print $1; exit}' "$dir/stat.txt")
+    area=$(awk '/Chip area for module/ {printf "%.0f", $NF}' "$dir/stat.txt")
+    path=$(awk '$1 == "path" {print $4 " -> " $5; exit}' "$dir/timing.txt" | sed 's/\$_[A-Z0-9_]*//g')
+    printf '%-12s %-36s %9s %11s %9s  %s\n' "$name" "$top" "$cells" "$area" "$slack" "$path"
+  done <<< "$units"
+
+  # List the three worst paths of every unit that misses timing
+  while read -r name top rest; do
+    dir=$out/$name
+    if awk '$1 == "slack" && $2 < 0 {found = 1} END {exit !found}' "$dir/timing.txt" 2> /dev/null; then
+      printf '\n%s misses timing (slack ps, logic levels without buffers, start, end):\n' "$name"
+      awk '$1 == "path" {printf "  %8s %3s  %s -> %s\n", $2, $3, $4, $5}' "$dir/timing.txt" |
+        sed 's/\$_[A-Z0-9_]*//g'
+    fi
+  done <<< "$units"
+} > "$summary"
+
+echo
+cat "$summary"
+if [ "$failed" -ne 0 ]; then
+  echo "synth: $failed units FAILED"
+  exit 1
+fi
+echo "synth: every unit synthesized and timed, summary in $summary"
