@@ -25,14 +25,14 @@ of them run in ``make test``.
        window that starts after every problem has restarted, zero flags are per subband,
        and a reset wins over a post on the same frame.
      - ``unit-qrd`` (reset in a capture window), ``unit-canc`` (zero and post on one
-       frame). The top-level case waits for the solver to be connected.
+       frame), ``adp_reset_window``
    * - DR-2
      - Switching the auxiliary set leaves the other beams applying weights solved for the
        old auxiliary beams, for far longer than 256 updates.
      - high
      - The frame that switches the auxiliary set resets every user beam with a non-empty
        ``AUX_SEL``. Mask and calibration commits do not reset.
-     - Not built yet: the trigger belongs to the snapshot unit, which is not connected.
+     - ``unit-comb`` (switch pulse), ``unit-snap``, ``adp_auxswitch``
    * - DR-3
      - A commit accepted in the middle of an AXI burst to the same beam goes live with a
        table that was never fully loaded.
@@ -96,8 +96,8 @@ of them run in ``make test``.
      - high
      - Each problem takes its snapshot from a pseudo-randomly chosen frame in every
        64-frame round, through a double-buffered snapshot store, at the same update rate.
-     - Not built yet: the rule is in the specification (Adaptive cancellation) and the
-       two-tone case is in the test plan.
+     - ``unit-snap`` (two tones whose phase difference turns whole turns per round). A
+       top-level cancellation test of the two tones is in the test plan.
    * - R2-2
      - A missing beat between a lane's marked beat and the release shifts that lane by one
        sample for good, with nothing counted.

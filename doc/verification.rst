@@ -122,16 +122,38 @@ Top-level tests
      - both
      - Steered beams from the scene and host models against the float chain
 
+   * - ``adp_converge``
+     - both
+     - Two interferers 30 dB above the noise, output SINR against the optimum for the same
+       auxiliary subspace after 256 updates
+   * - ``adp_auxswitch``
+     - large
+     - Auxiliary-set switch while converged, zeroing from the switch frame, re-convergence
+   * - ``adp_zeroaux``
+     - large
+     - All-zero auxiliary input, weights held, no fault
+   * - ``adp_burst``
+     - large
+     - Saturating burst, skipped snapshots, frozen weights, recovery after a reset
+   * - ``adp_reset_window``
+     - large
+     - Adapt reset inside the beam's post window
+   * - ``adp_mask``
+     - large
+     - Element masked while converged, dip and recovery
+   * - ``adp_edge``
+     - large
+     - Interferer on a subband edge
+
+The adaptive checks in ``dv/py`` fit the weights the block applies from its output and
+compare the output SINR with the Wiener optimum per subband (computed without the desired
+user) and with a float exponentially weighted RLS run on the same snapshots.
+
 Planned cases
 -------------
 
-These cases belong to features that are not yet connected at the top level and will be
-added with them:
-
-* Adaptive convergence with two interferers 30 dB above the noise, output SINR against
-  the optimum for the same auxiliary subspace after 256 updates, in both builds.
-* Two CW interferers 1.8 MHz apart in one subband (a phase step of whole turns per
-  1024 cycles), which a fixed snapshot interval would see as one.
-* An auxiliary-set switch while the other beams are converged, an adapt reset inside a
-  post window, all-zero auxiliary input, a full-scale burst that faults the solver, an
-  element masked while the canceller is converged and an interferer on a subband edge.
+* Two CW interferers 1.8 MHz apart in one subband at the top level (the snapshot unit's
+  own test covers the snapshot choice).
+* A directed CORDIC overflow at the top level, to drive ``SOLVER_STATUS.FAULT`` and its
+  interrupt.
+* The adaptive tests on the small build, other than ``adp_converge``, and more seeds.

@@ -36,11 +36,11 @@ Both run one element sample per cycle at 460.8 MHz.
   cycle in the large build), true-time delay by per-subband weights
 - Double-banked weight tables with commits per beam at a sample time, refusal codes,
   cancels and re-sync handling
-- Canceller datapath with per-subband double-banked weights (the adaptive solver is not
-  yet connected, see Known issues)
+- Per-subband QRD-RLS interference cancellation with up to eight auxiliary beams per
+  user beam: randomized snapshot frames, a folded CORDIC array of one boundary and eight
+  internal cells, Newton-Raphson back-substitution, weight posts every 64 rounds, freeze
+  on saturation or fault
 - Block-based skid buffer per beam with counted drops and discontinuity flags
-
-The specification is in `doc/interface.rst`.
 
 ## Running
 
@@ -49,10 +49,62 @@ make lint elab test
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs the Yosys
-structural check, and `make test` runs every unit and top-level test. `make proto`
-regenerates the prototype table. The tests need Verilator 5, slang, Yosys, Python 3 with
-NumPy and SciPy.
+structural check, and `make test` runs every unit and top-level test and ends with a pass
+and fail count. `make proto` regenerates the prototype table, and `make synth` runs the
+unit synthesis and timing. The tests need Verilator 5, slang, Yosys, Python 3 with NumPy
+and SciPy. The documents are in `doc/`: the interface specification, the
+microarchitecture, the filter bank design, the design review and the verification plan.
+The C register header is `sw/dln_regs.h`.
 
 ## Measured results
 
+Each figure is printed by the named test as a `MEASURE` line when `make test` runs it.
+
+| Figure | Target | Large build | Small build | Measured by |
+| --- | --- | --- | --- | --- |
+| Pass-through reconstruction error, -12 dBFS wideband noise | -60 dB or better | -72.1 dB | -72.3 dB | `make top TEST=dp_passthru` |
+| Element-to-beam latency, modem ready | 512 cycles or less | 337 cycles | 334 cycles | `make top TEST=dp_smoke` |
+| Latency change across commits and re-syncs | none | none | none | `make top TEST=dp_passthru`, `dp_resync` |
+| Steered beam against the float model | -60 dB or better | -63.6 dB (worst beam) | -63.4 dB | `make top TEST=ctl_steer` |
+| Analysis bank error, wideband | 70 dB below signal | 72.7 dB | not run | `make unit-afb` |
+| Synthesis bank reconstruction, wideband | 60 dB below signal | 75.1 dB | not run | `make unit-sfb` |
+| Prototype aliasing and distortion | -65 dB or better | -88.7 dB, -92.1 dB | same table | `make proto` |
+| Output SINR after 256 updates, two interferers 30 dB above noise, below the optimum for the same auxiliary subspace | within 3 dB | 0.8 to 0.9 dB (full band), 1.5 to 2.0 dB (in band) | 0.3 dB | `make top TEST=adp_converge` |
+| Re-convergence after an auxiliary-set switch, below the optimum | within 3 dB after 256 updates | 2.0 to 3.0 dB after 150 to 198 updates | not run | `make top TEST=adp_auxswitch` |
+
+Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
+(`make synth`, large build, one channel of each repeated unit, no wire parasitics):
+
+| Unit | Cells | Worst setup slack |
+| --- | --- | --- |
+| ingress (one lane) | 11,998 | 291 ps |
+| afb (one element) | 100,817 | 522 ps |
+| cmac_sum (one 32-term beam sum) | 164,767 | 216 ps |
+| comb control | 20,959 | 597 ps |
+| canc (one beam) | 88,565 | 566 ps |
+| sfb (one beam) | 59,206 | 162 ps |
+| wbank (reduced) | 95,848 | 381 ps |
+| snap | 11,998 | 824 ps |
+| qrd (without its cell array) | 42,869 | -188 ps |
+| qrd boundary and internal cells | 66,342 and 109,079 | 760 ps and 827 ps |
+
 ## Known issues
+
+- The solver's back-substitution misses the 2170 ps clock by 188 ps at the slow corner
+  (`make synth`). The path runs from the row index through the operand selection into the
+  partial-product multiply in one stage, and needs one more register stage there.
+- The beam weight tables are 32 x 128-bit RAMs, exactly at the 4,096-bit limit below which
+  arrays stay as flops, so the large build carries about 4 million cells of table flops.
+- Masking an element while a beam's canceller is converged lowers that beam's SINR by 16 to
+  22 dB until the next post (up to 64 rounds), because mask commits do not reset
+  adaptation (`make top TEST=adp_mask`).
+- The 3 dB SINR target is met with users at about 11 dB in-band SNR. With a user at about
+  27 dB the block, like a float RLS, ends about 15 dB below the optimum after 256 updates.
+- Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
+  but cannot drain the backlog while the stream runs; stalls totalling more than 48 cycles
+  lose a block (counted and flagged).
+- The ingress underrun and overrun counters after release cannot be reached, because a
+  released lane writes and pops one entry every cycle.
+- Not built yet: the per-beam power meter, coverage, formal proofs, the mutant table and
+  run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
+  the large build only, and most adaptive tests run the large build only.
