@@ -34,6 +34,9 @@ lint:
 	$(VERILATOR) --lint-only -Wall rtl/dln_lint.vlt -f $(RTL_SMALL) --top-module dln_top
 	slang -f $(RTL_LARGE) --top dln_top -Werror
 	slang -f $(RTL_SMALL) --top dln_top -Werror
+	for file in $(filter %.sv,$(shell cat $(RTL_LARGE))); do \
+	  verible-verilog-format --verify $$file || { echo "$$file is not Verible-formatted"; exit 1; }; \
+	done
 
 # Yosys reads the whole design and checks its structure
 elab:

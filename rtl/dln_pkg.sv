@@ -88,17 +88,17 @@ package dln_pkg;
 
   // Commit and cancel status codes
   typedef enum logic [3:0] {
-    CODE_OK           = 4'd0,
-    CODE_UNALIGNED    = 4'd1,
-    CODE_LATE         = 4'd2,
-    CODE_PENDING      = 4'd3,
-    CODE_AXI_OPEN     = 4'd4,
-    CODE_NO_TARGET    = 4'd5,
-    CODE_NO_TIME      = 4'd6,
-    CODE_SYNC_CANCEL  = 4'd7,
-    CODE_CANCEL_OK    = 4'd8,
-    CODE_CANCEL_LATE  = 4'd9,
-    CODE_CANCEL_NONE  = 4'd10
+    CODE_OK          = 4'd0,
+    CODE_UNALIGNED   = 4'd1,
+    CODE_LATE        = 4'd2,
+    CODE_PENDING     = 4'd3,
+    CODE_AXI_OPEN    = 4'd4,
+    CODE_NO_TARGET   = 4'd5,
+    CODE_NO_TIME     = 4'd6,
+    CODE_SYNC_CANCEL = 4'd7,
+    CODE_CANCEL_OK   = 4'd8,
+    CODE_CANCEL_LATE = 4'd9,
+    CODE_CANCEL_NONE = 4'd10
   } dln_code_e;
 
   // AXI responses
@@ -115,7 +115,7 @@ package dln_pkg;
 
   // Subband carried on (slot, lane): lane 0 holds 0 to 15, lane 1 holds 16 to 31
   function automatic logic [SUB_W-1:0] dln_subband(input logic [SLOT_W-1:0] slot,
-                                                  input logic [LANE_W-1:0] lane);
+                                                   input logic [LANE_W-1:0] lane);
     dln_subband = {lane, dln_bitrev4(slot)};
   endfunction
 

@@ -3,7 +3,10 @@
 interface dln_sys_if (
     input logic clk
 );
-  logic rst_n;
+  // Power up in reset: the falling edge at time zero resets the block before the first clock
+  // edge, as the bound unit checkers assume
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
   logic sync;
   bit checks_on = 1'b0;
   logic irq;

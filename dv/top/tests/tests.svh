@@ -30,6 +30,7 @@
 `include "dp_reset.svh"
 `include "dp_resync.svh"
 `include "dp_calmask.svh"
+`include "dp_soak.svh"
 
 // Control-path tests
 `include "ctl_base.svh"

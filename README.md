@@ -64,7 +64,8 @@ Each figure is printed by the named test as a `MEASURE` line when `make test` ru
 | --- | --- | --- | --- | --- |
 | Pass-through reconstruction error, -12 dBFS wideband noise | -60 dB or better | -72.1 dB | -72.3 dB | `make top TEST=dp_passthru` |
 | Element-to-beam latency, modem ready | 512 cycles or less | 337 cycles | 334 cycles | `make top TEST=dp_smoke` |
-| Latency change across commits and re-syncs | none | none | none | `make top TEST=dp_passthru`, `dp_resync` |
+| Latency change across commits and re-syncs | none | none | none | `make top TEST=dp_passthru`, `dp_resync`, `dp_soak` |
+| Commits every 50 us with shadow loads, all beams running: lost or repeated samples | none | none in 34,860 blocks | not run | `make top TEST=dp_soak` |
 | Steered beam against the float model | -60 dB or better | -63.6 dB (worst beam) | -63.4 dB | `make top TEST=ctl_steer` |
 | Analysis bank error, wideband | 70 dB below signal | 72.7 dB | not run | `make unit-afb` |
 | Synthesis bank reconstruction, wideband | 60 dB below signal | 75.1 dB | not run | `make unit-sfb` |
@@ -105,6 +106,9 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
   lose a block (counted and flagged).
 - The ingress underrun and overrun counters after release cannot be reached, because a
   released lane writes and pops one entry every cycle.
+- The snapshot unit's and solver's bound checkers are not bound in the top-level
+  testbench. The solver's delay-RAM check fired there in the first rounds after reset, and
+  the cause (the checker's start-up or a real read before write) has not been analysed.
 - Not built yet: the per-beam power meter, coverage, formal proofs, the mutant table and
   run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
   the large build only, and most adaptive tests run the large build only.
