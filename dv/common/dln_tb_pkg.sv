@@ -337,7 +337,8 @@ package dln_tb_pkg;
       int waited = 0;
       @(posedge vif.clk);
       while (beat < data.size() && !abort) begin
-        if (w_idle_percent > 0 && rng.chance(w_idle_percent)) begin
+        // Idle only between beats: a presented beat stays until it is taken
+        if (waited == 0 && w_idle_percent > 0 && rng.chance(w_idle_percent)) begin
           vif.wvalid <= 1'b0;
           @(posedge vif.clk);
           continue;

@@ -309,7 +309,14 @@ module dln_wbank_chk
                      wbank_comb_pend[i].valid |-> commit_pending[i]);
   end
 
+  // Skip the first edge: a reset that is low from time zero has had no edge to act on yet
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
   a_irq_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !irq_o);
+  assert property (@(posedge clk_i) started_q && !rst_ni |-> !irq_o);
 
 endmodule
