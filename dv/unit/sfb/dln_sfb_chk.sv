@@ -53,9 +53,16 @@ module dln_sfb_chk
     end
   end
 
+  // Skip the first edge: a reset that is low from time zero has had no edge to act on yet
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
   // Stream master rules
   a_idle_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !tvalid);
+  assert property (@(posedge clk_i) started_q && !rst_ni |-> !tvalid);
 
   a_hold_until_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tvalid && !tready |=> tvalid && $stable(
