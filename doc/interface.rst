@@ -709,6 +709,19 @@ saturate at all ones and clear on read.
      - RW
      - 0
      - Same bits, 1 enables the bit onto ``irq_o``
+   * - 0x058
+     - ``LANE_MARK_PERIOD``
+     - RW
+     - 0
+     - 15:0 spacing in samples of the marked beats after release, sampled at each sync
+       pulse. 0 turns the slip check off. A value that is not a power of two is rounded
+       down to one, and values from 1 to 63 act as 64
+   * - 0x05C
+     - ``AUX_CHANGED``
+     - RW
+     - all ones
+     - ``N_AUX - 1``:0 auxiliary beams that the next commit of the auxiliary set changes,
+       captured when the commit is accepted
    * - 0x080 + 4 b
      - ``ADAPT_CTRL[b]``
      - RW
@@ -727,11 +740,17 @@ saturate at all ones and clear on read.
      - 0x800
      - 25:0 smallest diagonal that is inverted, same units; a subband with a smaller
        selected diagonal is held
+   * - 0x0A8
+     - ``POWER_FRAMES``
+     - RW
+     - 10
+     - 3:0 log2 of the number of valid frames in one power measurement
    * - 0x0B0 + 4 u
      - ``SOLVER_STATUS[u]``
      - RO
      - 0
-     - 0 ``FAULT``: a problem of user beam ``u`` is faulted, cleared by the beam's reset
+     - 0 ``FAULT``: a problem of user beam ``u`` is faulted, cleared by the beam's
+       reset. 1 ``WAITING``: the beam's solver has restarted and has not posted since
    * - 0x100 + 4 b
      - ``COMB_SAT[b]``
      - RC
@@ -767,6 +786,17 @@ saturate at all ones and clear on read.
      - RC
      - 0
      - Weight posts of user beam ``u``
+   * - 0x1A0 + 8 u
+     - ``POWER_MAIN[u]``
+     - RO
+     - 0
+     - Mean power of user beam ``u`` at the beamformer output over the last completed
+       measurement
+   * - 0x1A4 + 8 u
+     - ``POWER_CANC[u]``
+     - RO
+     - 0
+     - Mean power of user beam ``u`` at the canceller output over the same measurement
    * - 0x200 + 16 e
      - ``GAPS[e]``
      - RC
@@ -787,6 +817,11 @@ saturate at all ones and clear on read.
      - RC
      - 0
      - Link drops on lane ``e``
+   * - 0x400 + 4 e
+     - ``MISSED_MARKS[e]``
+     - RC
+     - 0
+     - Expected mark slots of lane ``e`` that held a gap
 
 Registers for beams, auxiliary beams or elements that a build does not have are not in
 its map. The C header ``sw/dln_regs.h`` gives the same offsets and fields.
