@@ -327,6 +327,40 @@ canceller weights for a beam every 64 rounds.
   ``AUX_SEL`` is not empty when the switching frame starts. The switching frame is the
   reset frame. Mask and calibration commits do not reset.
 
+Power meter
+-----------
+
+The block measures the power of every user beam at the beamformer output (``B``) and at
+the canceller output (``Y``) over the same frames. With ``n`` the value of
+``POWER_FRAMES``, a measurement covers the ``2^n`` frames with tags ``16 x 2^n x j`` to
+``16 x 2^n x (j + 1) - 16`` for some integer ``j``, and all 32 subbands of each frame:
+
+.. code-block:: text
+
+   POWER_MAIN[u] = floor( sum_m sum_k (re(B[u,k,m])^2 + im(B[u,k,m])^2) / 2^(n + 5) )
+   POWER_CANC[u] = floor( sum_m sum_k (re(Y[u,k,m])^2 + im(Y[u,k,m])^2) / 2^(n + 5) )
+
+Each register is therefore the mean of ``re^2 + im^2`` over the ``32 x 2^n`` subband
+samples, truncated, in units of the square of a sample LSB. The mean cannot exceed
+``2^31``, so it always fits and never saturates. Clipped samples enter with their clipped
+values.
+
+A measurement is reported only if every one of its frames is a valid frame and all of
+them belong to one generation. At a report ``POWER_MAIN`` and ``POWER_CANC`` of every
+user beam and ``POWER_TAG`` are written in the same cycle, at most 256 cycles after
+``TIME`` passes the last sample time of the measurement. ``POWER_TAG`` holds bits 31:0 of
+the tag of the measurement's first frame. The registers keep their values until the next
+report, and reading them clears nothing. To read a consistent set, read ``POWER_TAG``
+before and after the power registers and repeat if it changed.
+
+* A measurement that contains a fill frame or an invalid frame is discarded, and the
+  registers keep the last report. A re-sync therefore discards the measurement in
+  progress, and the first report of the new timeline is the first whole measurement
+  whose first tag is a multiple of ``16 x 2^n`` on that timeline.
+* A write to ``POWER_FRAMES``, even of the value it holds, discards every measurement
+  that has not been reported. The next report has the new length.
+* After reset the registers read 0 until the first report.
+
 Accuracy
 --------
 
@@ -744,7 +778,14 @@ saturate at all ones and clear on read.
      - ``POWER_FRAMES``
      - RW
      - 10
-     - 3:0 log2 of the number of valid frames in one power measurement
+     - 3:0 ``n``, the log2 of the number of frames in one power measurement (see Power
+       meter). A write discards the measurements not yet reported
+   * - 0x0AC
+     - ``POWER_TAG``
+     - RO
+     - 0
+     - Bits 31:0 of the tag of the first frame of the measurement in ``POWER_MAIN`` and
+       ``POWER_CANC``
    * - 0x0B0 + 4 u
      - ``SOLVER_STATUS[u]``
      - RO
