@@ -54,15 +54,9 @@ module dln_canc
   localparam int unsigned SUM_W = WEIGHT_W + SAMPLE_W + 1 + LEVELS;
   localparam int unsigned MAIN_W = SAMPLE_W + CANC_FRAC;
   localparam int unsigned ACC_W = ((SUM_W > MAIN_W) ? SUM_W : MAIN_W) + 1;
-  localparam int unsigned SHIFT_W = ACC_W - CANC_FRAC;
   localparam int unsigned SUM_STAGE = 4 + LEVELS;
   localparam int unsigned DIFF_STAGE = SUM_STAGE + 1;
   localparam int unsigned OUT_STAGE = SUM_STAGE + 2;
-
-  // Rounding half placed below the main sample, which has no fraction bits
-  localparam logic [CANC_FRAC-1:0] ROUND_HALF = CANC_FRAC'(1) << (CANC_FRAC - 1);
-  localparam logic signed [SHIFT_W-1:0] SAT_MAX = SHIFT_W'(2 ** (SAMPLE_W - 1) - 1);
-  localparam logic signed [SHIFT_W-1:0] SAT_MIN = -SHIFT_W'(2 ** (SAMPLE_W - 1));
 
   typedef struct packed {
     logic [USER_W-1:0] beam;
@@ -313,8 +307,8 @@ module dln_canc
   always_ff @(posedge clk_i) begin
     for (int unsigned u = 0; u < N_USER; u++) begin
       for (int unsigned l = 0; l < N_LANE; l++) begin
-        beam_out_q[u][l].re <= saturate(SHIFT_W'(diff_re_q[u][l] >>> CANC_FRAC));
-        beam_out_q[u][l].im <= saturate(SHIFT_W'(diff_im_q[u][l] >>> CANC_FRAC));
+        beam_out_q[u][l].re <= dln_saturate(dln_wide_t'(diff_re_q[u][l]) >>> CANC_FRAC);
+        beam_out_q[u][l].im <= dln_saturate(dln_wide_t'(diff_im_q[u][l]) >>> CANC_FRAC);
       end
     end
   end
@@ -326,8 +320,8 @@ module dln_canc
       for (int unsigned u = 0; u < N_USER; u++) begin
         for (int unsigned l = 0; l < N_LANE; l++) begin
           clip_out_q[u][l] <= side_pipe_q[DIFF_STAGE].valid &&
-              (clips(SHIFT_W'(diff_re_q[u][l] >>> CANC_FRAC)) ||
-               clips(SHIFT_W'(diff_im_q[u][l] >>> CANC_FRAC)));
+              (dln_clips(dln_wide_t'(diff_re_q[u][l]) >>> CANC_FRAC) ||
+               dln_clips(dln_wide_t'(diff_im_q[u][l]) >>> CANC_FRAC));
         end
       end
     end
@@ -342,23 +336,10 @@ module dln_canc
   assign canc_sfb_side  = side_pipe_q[OUT_STAGE];
   assign canc_sfb_epoch = epoch_pipe_q[OUT_STAGE];
 
-  // Scale, rounding and saturation helpers
+  // Scale the main sample to the sum's fraction, with the rounding half placed
+  // below it, so that the subtraction rounds without an adder of its own
   function automatic logic signed [ACC_W-1:0] scale_main(input logic signed [SAMPLE_W-1:0] value);
-    scale_main = ACC_W'($signed({value, ROUND_HALF}));
-  endfunction
-
-  function automatic logic clips(input logic signed [SHIFT_W-1:0] value);
-    clips = (value > SAT_MAX) || (value < SAT_MIN);
-  endfunction
-
-  function automatic logic signed [SAMPLE_W-1:0] saturate(input logic signed [SHIFT_W-1:0] value);
-    if (value > SAT_MAX) begin
-      saturate = SAMPLE_W'(SAT_MAX);
-    end else if (value < SAT_MIN) begin
-      saturate = SAMPLE_W'(SAT_MIN);
-    end else begin
-      saturate = SAMPLE_W'(value);
-    end
+    scale_main = ACC_W'(dln_round_half(dln_wide_t'(value) <<< CANC_FRAC, CANC_FRAC));
   endfunction
 
 endmodule

@@ -44,10 +44,6 @@ module dln_comb
   localparam int unsigned ROUND_STAGE = SUM_STAGE + 1;
   localparam int unsigned OUT_STAGE = SUM_STAGE + 2;
 
-  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (WEIGHT_FRAC - 1);
-  localparam logic signed [ROUND_W-1:0] SAT_MAX = ROUND_W'(2 ** (SAMPLE_W - 1) - 1);
-  localparam logic signed [ROUND_W-1:0] SAT_MIN = -ROUND_W'(2 ** (SAMPLE_W - 1));
-
   logic                                                frame_start;
   logic        [N_TARGET-1:0]                          commit_hit;
   logic        [N_TARGET-1:0]                          bank_q;
@@ -169,8 +165,8 @@ module dln_comb
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < N_BEAM; b++) begin
       for (int unsigned l = 0; l < N_LANE; l++) begin
-        round_re_q[b][l] <= ROUND_W'((sum_re[b][l] + ROUND_HALF) >>> WEIGHT_FRAC);
-        round_im_q[b][l] <= ROUND_W'((sum_im[b][l] + ROUND_HALF) >>> WEIGHT_FRAC);
+        round_re_q[b][l] <= ROUND_W'(dln_round_shift(dln_wide_t'(sum_re[b][l]), WEIGHT_FRAC));
+        round_im_q[b][l] <= ROUND_W'(dln_round_shift(dln_wide_t'(sum_im[b][l]), WEIGHT_FRAC));
       end
     end
   end
@@ -179,8 +175,8 @@ module dln_comb
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < N_BEAM; b++) begin
       for (int unsigned l = 0; l < N_LANE; l++) begin
-        beam_out_q[b][l].re <= saturate(round_re_q[b][l]);
-        beam_out_q[b][l].im <= saturate(round_im_q[b][l]);
+        beam_out_q[b][l].re <= dln_saturate(dln_wide_t'(round_re_q[b][l]));
+        beam_out_q[b][l].im <= dln_saturate(dln_wide_t'(round_im_q[b][l]));
       end
     end
   end
@@ -191,8 +187,8 @@ module dln_comb
     end else begin
       for (int unsigned b = 0; b < N_BEAM; b++) begin
         for (int unsigned l = 0; l < N_LANE; l++) begin
-          clip_out_q[b][l] <= side_pipe_q[ROUND_STAGE].valid &&
-              (clips(round_re_q[b][l]) || clips(round_im_q[b][l]));
+          clip_out_q[b][l] <= side_pipe_q[ROUND_STAGE].valid && (
+              dln_clips(dln_wide_t'(round_re_q[b][l])) || dln_clips(dln_wide_t'(round_im_q[b][l])));
         end
       end
     end
@@ -212,20 +208,5 @@ module dln_comb
   assign comb_canc_side = side_pipe_q[OUT_STAGE];
   assign comb_canc_epoch = epoch_pipe_q[OUT_STAGE];
   assign comb_snap_aux_switch = aux_switch_pipe_q[OUT_STAGE];
-
-  // Saturation helpers
-  function automatic logic clips(input logic signed [ROUND_W-1:0] value);
-    clips = (value > SAT_MAX) || (value < SAT_MIN);
-  endfunction
-
-  function automatic logic signed [SAMPLE_W-1:0] saturate(input logic signed [ROUND_W-1:0] value);
-    if (value > SAT_MAX) begin
-      saturate = SAMPLE_W'(SAT_MAX);
-    end else if (value < SAT_MIN) begin
-      saturate = SAMPLE_W'(SAT_MIN);
-    end else begin
-      saturate = SAMPLE_W'(value);
-    end
-  endfunction
 
 endmodule

@@ -27,6 +27,8 @@ package dln_pkg;
   localparam int unsigned TIME_W = 64;
   localparam int unsigned EPOCH_W = 8;
   localparam int unsigned GEN_W = 4;
+  localparam logic signed [SAMPLE_W-1:0] SAMPLE_POS_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam logic signed [SAMPLE_W-1:0] SAMPLE_NEG_MAX = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
   // Commit rules
   localparam int unsigned COMMIT_MIN_LEAD = 64;
@@ -110,6 +112,36 @@ package dln_pkg;
   function automatic logic [SLOT_W-1:0] dln_bitrev4(input logic [SLOT_W-1:0] value);
     for (int unsigned i = 0; i < SLOT_W; i++) begin
       dln_bitrev4[i] = value[SLOT_W-1-i];
+    end
+  endfunction
+
+  // Wide signed word for rounding and saturating sums to the sample format
+  localparam int unsigned WIDE_W = 48;
+  typedef logic signed [WIDE_W-1:0] dln_wide_t;
+
+  // Add half an LSB of the bits kept after dropping frac fraction bits
+  function automatic dln_wide_t dln_round_half(input dln_wide_t value, input int unsigned frac);
+    dln_round_half = value + (dln_wide_t'(1) <<< (frac - 1));
+  endfunction
+
+  // Round to nearest, halves up, and drop frac fraction bits
+  function automatic dln_wide_t dln_round_shift(input dln_wide_t value, input int unsigned frac);
+    dln_round_shift = dln_round_half(value, frac) >>> frac;
+  endfunction
+
+  // Flag a value outside the sample range
+  function automatic logic dln_clips(input dln_wide_t value);
+    dln_clips = (value > dln_wide_t'(SAMPLE_POS_MAX)) || (value < dln_wide_t'(SAMPLE_NEG_MAX));
+  endfunction
+
+  // Clip a value to the sample range
+  function automatic logic signed [SAMPLE_W-1:0] dln_saturate(input dln_wide_t value);
+    if (value > dln_wide_t'(SAMPLE_POS_MAX)) begin
+      dln_saturate = SAMPLE_POS_MAX;
+    end else if (value < dln_wide_t'(SAMPLE_NEG_MAX)) begin
+      dln_saturate = SAMPLE_NEG_MAX;
+    end else begin
+      dln_saturate = SAMPLE_W'(value);
     end
   endfunction
 

@@ -65,6 +65,12 @@ module dln_regfile
     output logic [QRD_DIAG_W-1:0]                    wbank_qrd_delta,
     output logic [QRD_DIAG_W-1:0]                    wbank_qrd_r_floor,
 
+    output logic [POWER_FRAMES_W-1:0]                 wbank_power_frames,
+    output logic                                      wbank_power_restart,
+    input  logic [        N_USER-1:0][APB_DATA_W-1:0] power_wbank_main,
+    input  logic [        N_USER-1:0][APB_DATA_W-1:0] power_wbank_canc,
+    input  logic [    APB_DATA_W-1:0]                 power_wbank_tag,
+
     output logic irq_o
 );
 
@@ -182,6 +188,11 @@ module dln_regfile
   assign wr = done && s_apb_pwrite;
   assign rd = done && !s_apb_pwrite;
 
+  // Power meter registers
+  logic                      power_hit;
+  logic [               1:0] power_index;
+  logic [POWER_FRAMES_W-1:0] power_frames_q;
+
   // Decode register arrays
   assign word_ok = (s_apb_paddr[WORD_LSB-1:0] == '0);
   assign adapt_index = s_apb_paddr[6:2];
@@ -189,6 +200,7 @@ module dln_regfile
   assign user_index = s_apb_paddr[3:2];
   assign lane_index = s_apb_paddr[8:4];
   assign stat_index = s_apb_paddr[3:2];
+  assign power_index = s_apb_paddr[4:3];
 
   assign adapt_hit    = word_ok && (s_apb_paddr[11:7] == REG_ADAPT_CTRL[11:7]) &&
                         (32'(adapt_index) < N_USER);
@@ -209,6 +221,8 @@ module dln_regfile
                      (32'(user_index) < N_USER);
   assign lane_hit     = word_ok && (s_apb_paddr[11:9] == REG_LANE_STATS[11:9]) &&
                         (32'(lane_index) < N_ELEM);
+  assign power_hit    = word_ok && (s_apb_paddr[11:5] == REG_POWER[11:5]) &&
+                        (32'(power_index) < N_USER);
 
   // Read mux
   always_comb begin
@@ -256,6 +270,8 @@ module dln_regfile
       REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable_q);
       REG_DELTA: read_data = APB_DATA_W'(delta_q);
       REG_R_FLOOR: read_data = APB_DATA_W'(r_floor_q);
+      REG_POWER_FRAMES: read_data = APB_DATA_W'(power_frames_q);
+      REG_POWER_TAG: read_data = power_wbank_tag;
       default: begin
         if (adapt_hit) begin
           read_data[ADAPT_ENABLE] = adapt_q[adapt_index].enable;
@@ -280,6 +296,9 @@ module dln_regfile
           read_data = posts_count[user_index];
         end else if (lane_hit) begin
           read_data = lane_count[lane_index][stat_index];
+        end else if (power_hit) begin
+          read_data = s_apb_paddr[POWER_CANC_BIT] ? power_wbank_canc[power_index] :
+              power_wbank_main[power_index];
         end else begin
           mapped = 1'b0;
         end
@@ -297,7 +316,7 @@ module dln_regfile
     end
   end
 
-  assign s_apb_prdata           = read_data;
+  assign s_apb_prdata           = done ? read_data : '0;
   assign s_apb_pslverr          = done && (!mapped || (s_apb_pwrite && write_error));
 
   // Requests to the commit controller
@@ -357,6 +376,18 @@ module dln_regfile
       for (int unsigned u = 0; u < N_USER; u++) begin
         adapt_reset_q[u] <= wr && adapt_hit && (32'(adapt_index) == u) && s_apb_pwdata[ADAPT_RESET];
       end
+    end
+  end
+
+  // A POWER_FRAMES write restarts the power meter, whatever it writes
+  assign wbank_power_restart = wr && (s_apb_paddr == REG_POWER_FRAMES);
+  assign wbank_power_frames  = power_frames_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_frames_q <= POWER_FRAMES_RESET;
+    end else if (wbank_power_restart) begin
+      power_frames_q <= s_apb_pwdata[POWER_FRAMES_W-1:0];
     end
   end
 

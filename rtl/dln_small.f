@@ -19,6 +19,7 @@ rtl/dln_afb.sv
 rtl/dln_cmac_sum.sv
 rtl/dln_comb.sv
 rtl/dln_canc.sv
+rtl/dln_power.sv
 rtl/dln_ifft32_stage.sv
 rtl/dln_ifft32.sv
 rtl/dln_sfb_ola.sv

@@ -338,6 +338,29 @@ module dln_top
       .sfb_wbank_drop    (sfb_wbank_drop)
   );
 
+  // Beam power at the beamformer and canceller outputs
+  logic [POWER_FRAMES_W-1:0]                 wbank_power_frames;
+  logic                                      wbank_power_restart;
+  logic [        N_USER-1:0][APB_DATA_W-1:0] power_wbank_main;
+  logic [        N_USER-1:0][APB_DATA_W-1:0] power_wbank_canc;
+  logic [    APB_DATA_W-1:0]                 power_wbank_tag;
+
+  dln_power #(
+      .N_USER(N_USER)
+  ) u_power (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .comb_canc_main     (comb_canc_main),
+      .comb_canc_side     (comb_canc_side),
+      .canc_sfb_data      (canc_sfb_data),
+      .canc_sfb_side      (canc_sfb_side),
+      .wbank_power_frames (wbank_power_frames),
+      .wbank_power_restart(wbank_power_restart),
+      .power_wbank_main   (power_wbank_main),
+      .power_wbank_canc   (power_wbank_canc),
+      .power_wbank_tag    (power_wbank_tag)
+  );
+
   // Registers, loader, banks and commits
   dln_wbank #(
       .N_ELEM(N_ELEM),
@@ -425,7 +448,12 @@ module dln_top
       .wbank_qrd_delta               (wbank_qrd_delta),
       .wbank_qrd_r_floor             (wbank_qrd_r_floor),
       .qrd_wbank_stat                (qrd_wbank_stat),
-      .sfb_wbank_drop                (sfb_wbank_drop)
+      .sfb_wbank_drop                (sfb_wbank_drop),
+      .wbank_power_frames            (wbank_power_frames),
+      .wbank_power_restart           (wbank_power_restart),
+      .power_wbank_main              (power_wbank_main),
+      .power_wbank_canc              (power_wbank_canc),
+      .power_wbank_tag               (power_wbank_tag)
   );
 
 endmodule

@@ -101,7 +101,13 @@ module dln_wbank
     output logic          [QRD_DIAG_W-1:0]                   wbank_qrd_r_floor,
     input  dln_qrd_stat_t [    N_USER-1:0]                   qrd_wbank_stat,
 
-    input logic [N_USER-1:0] sfb_wbank_drop
+    input logic [N_USER-1:0] sfb_wbank_drop,
+
+    output logic [POWER_FRAMES_W-1:0]                 wbank_power_frames,
+    output logic                                      wbank_power_restart,
+    input  logic [        N_USER-1:0][APB_DATA_W-1:0] power_wbank_main,
+    input  logic [        N_USER-1:0][APB_DATA_W-1:0] power_wbank_canc,
+    input  logic [    APB_DATA_W-1:0]                 power_wbank_tag
 );
 
   localparam int unsigned N_TGT = N_USER + 3;
@@ -208,6 +214,11 @@ module dln_wbank
       .wbank_qrd_aux_sel             (wbank_qrd_aux_sel),
       .wbank_qrd_delta               (wbank_qrd_delta),
       .wbank_qrd_r_floor             (wbank_qrd_r_floor),
+      .wbank_power_frames            (wbank_power_frames),
+      .wbank_power_restart           (wbank_power_restart),
+      .power_wbank_main              (power_wbank_main),
+      .power_wbank_canc              (power_wbank_canc),
+      .power_wbank_tag               (power_wbank_tag),
       .irq_o                         (irq_o)
   );
 

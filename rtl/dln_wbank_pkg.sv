@@ -29,6 +29,8 @@ package dln_wbank_pkg;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h054;
   localparam logic [11:0] REG_DELTA = 12'h0A0;
   localparam logic [11:0] REG_R_FLOOR = 12'h0A4;
+  localparam logic [11:0] REG_POWER_FRAMES = 12'h0A8;
+  localparam logic [11:0] REG_POWER_TAG = 12'h0AC;
 
   // Register arrays: base offsets and strides
   localparam logic [11:0] REG_ADAPT_CTRL = 12'h080;
@@ -40,6 +42,7 @@ package dln_wbank_pkg;
   localparam logic [11:0] REG_FAULTS = 12'h170;
   localparam logic [11:0] REG_HELD = 12'h180;
   localparam logic [11:0] REG_POSTS = 12'h190;
+  localparam logic [11:0] REG_POWER = 12'h1A0;
   localparam logic [11:0] REG_LANE_STATS = 12'h200;
 
   // Per-lane counters inside one lane's block of four words
@@ -99,6 +102,14 @@ package dln_wbank_pkg;
   localparam logic [15:0] LINK_DROP_RESET = 16'd64;
   localparam logic [31:0] DELTA_RESET = 32'h400;
   localparam logic [31:0] R_FLOOR_RESET = 32'h800;
+
+  // Cycles of the post-reset table clear, from the first edge out of reset to INIT_DONE
+  localparam int unsigned INIT_SWEEP_CYCLES = 2 * dln_pkg::N_SLOT;
+
+  // POWER_FRAMES, and the word offset of POWER_CANC in a beam's pair
+  localparam int unsigned POWER_FRAMES_W = 4;
+  localparam logic [POWER_FRAMES_W-1:0] POWER_FRAMES_RESET = 4'd10;
+  localparam int unsigned POWER_CANC_BIT = 2;
 
   // Loader address map
   localparam int unsigned REGION_W = 12;

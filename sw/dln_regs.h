@@ -28,8 +28,12 @@
 #define DLN_REG_MASK_ACTIVE      0x04Cu
 #define DLN_REG_IRQ_STATUS       0x050u
 #define DLN_REG_IRQ_ENABLE       0x054u
+#define DLN_REG_LANE_MARK_PERIOD 0x058u
+#define DLN_REG_AUX_CHANGED      0x05Cu
 #define DLN_REG_DELTA            0x0A0u
 #define DLN_REG_R_FLOOR          0x0A4u
+#define DLN_REG_POWER_FRAMES     0x0A8u
+#define DLN_REG_POWER_TAG        0x0ACu
 
 /* Register arrays: b is a beam (user beams, then auxiliary beams for COMB_SAT),
    u a user beam and e an element */
@@ -42,10 +46,13 @@
 #define DLN_REG_FAULTS(u)        (0x170u + 4u * (uint32_t)(u))
 #define DLN_REG_HELD(u)          (0x180u + 4u * (uint32_t)(u))
 #define DLN_REG_POSTS(u)         (0x190u + 4u * (uint32_t)(u))
+#define DLN_REG_POWER_MAIN(u)    (0x1A0u + 8u * (uint32_t)(u))
+#define DLN_REG_POWER_CANC(u)    (0x1A4u + 8u * (uint32_t)(u))
 #define DLN_REG_GAPS(e)          (0x200u + 16u * (uint32_t)(e))
 #define DLN_REG_UNDERRUNS(e)     (0x204u + 16u * (uint32_t)(e))
 #define DLN_REG_OVERRUNS(e)      (0x208u + 16u * (uint32_t)(e))
 #define DLN_REG_LINK_DROPS(e)    (0x20Cu + 16u * (uint32_t)(e))
+#define DLN_REG_MISSED_MARKS(e)  (0x400u + 4u * (uint32_t)(e))
 
 #define DLN_ID_VALUE 0x444C4E01u
 
@@ -143,7 +150,15 @@
 #define DLN_R_FLOOR_RESET    0x800u
 
 /* SOLVER_STATUS */
-#define DLN_SOLVER_STATUS_FAULT 0x00000001u
+#define DLN_SOLVER_STATUS_FAULT   0x00000001u
+#define DLN_SOLVER_STATUS_WAITING 0x00000002u
+
+/* LANE_MARK_PERIOD, a power of two of at least 64, or 0 to turn the check off */
+#define DLN_LANE_MARK_PERIOD_MASK 0x0000FFFFu
+
+/* POWER_FRAMES holds log2 of the frames in a power measurement */
+#define DLN_POWER_FRAMES_MASK  0x0000000Fu
+#define DLN_POWER_FRAMES_RESET 10u
 
 /* Weight loader address map on the AXI4 port, 4 KiB per region */
 #define DLN_AXI_REGION_SIZE    0x1000u

@@ -19,3 +19,5 @@ dv/unit/afb/dln_afb_chk.sv
 dv/unit/afb/dln_afb_bind.sv
 dv/unit/sfb/dln_sfb_chk.sv
 dv/unit/sfb/dln_sfb_bind.sv
+dv/unit/power/dln_power_chk.sv
+dv/unit/power/dln_power_bind.sv

@@ -1,6 +1,12 @@
 // Register reset values, access rules, W1C and read-to-clear counters
 
 class ctl_regs extends ctl_base;
+  localparam bit [11:0] REG_POWER_FRAMES = 12'h0A8;
+  localparam bit [11:0] REG_POWER_TAG = 12'h0AC;
+  localparam bit [11:0] REG_POWER_MAIN = 12'h1A0;
+  localparam bit [11:0] REG_POWER_CANC = 12'h1A4;
+  localparam int unsigned POWER_STRIDE = 8;
+
   bit [31:0] elem_bits;
 
   // Every register of the build at its reset value
@@ -37,6 +43,12 @@ class ctl_regs extends ctl_base;
     end
     for (int b = 0; b < env.n_user + env.n_aux; b++)
       expect_reg(REG_COMB_SAT + 12'(4 * b), 0, $sformatf("COMB_SAT[%0d] %s", b, when));
+    expect_reg(REG_POWER_FRAMES, 10, {"POWER_FRAMES ", when});
+    expect_reg(REG_POWER_TAG, 0, {"POWER_TAG ", when});
+    for (int u = 0; u < env.n_user; u++) begin
+      expect_reg(REG_POWER_MAIN + 12'(POWER_STRIDE * u), 0, $sformatf("POWER_MAIN[%0d] %s", u, when));
+      expect_reg(REG_POWER_CANC + 12'(POWER_STRIDE * u), 0, $sformatf("POWER_CANC[%0d] %s", u, when));
+    end
     for (int e = 0; e < env.n_elem; e++) begin
       expect_reg(env.lane_reg(REG_GAPS, e), 0, $sformatf("GAPS[%0d] %s", e, when));
       expect_reg(env.lane_reg(REG_UNDERRUNS, e), 0, $sformatf("UNDERRUNS[%0d] %s", e, when));
@@ -60,8 +72,8 @@ class ctl_regs extends ctl_base;
       holes.push_back(12'h190 + 12'(4 * env.n_user));
       holes.push_back(12'h0B0 + 12'(4 * env.n_user));
     end
-    holes.push_back(12'h0A8);
-    holes.push_back(12'h1A0);
+    holes.push_back(REG_POWER_MAIN + 12'(POWER_STRIDE * env.n_user));
+    holes.push_back(REG_POWER_CANC + 12'(POWER_STRIDE * env.n_user));
     if (env.n_user < 4) holes.push_back(REG_CANC_SAT + 12'(4 * env.n_user));
     holes.push_back(env.lane_reg(REG_GAPS, env.n_elem));
     holes.push_back(env.lane_reg(REG_LINK_DROPS, env.n_elem));
@@ -102,6 +114,7 @@ class ctl_regs extends ctl_base;
     check_rw(REG_MASK_SHADOW, 32'hA5A5_A5A5 & elem_bits, 32'hA5A5_A5A5 & elem_bits, 0,
              "MASK_SHADOW");
     check_rw(REG_IRQ_ENABLE, 32'h3FF, 32'h3FF, 0, "IRQ_ENABLE");
+    check_rw(REG_POWER_FRAMES, 32'hFFFF_FFF3, 32'h3, 10, "POWER_FRAMES");
     for (int b = 0; b < env.n_user; b++) begin
       adapt = 32'h1 | (32'(b + 6) << 4) | (32'(b + 1) << 8) | (32'(8'h5A >> b) & ((32'd1 << env.n_aux) - 1)) << 16;
       check_rw(REG_ADAPT_CTRL + 12'(4 * b), adapt, adapt, 0, $sformatf("ADAPT_CTRL[%0d]", b));
@@ -137,7 +150,10 @@ class ctl_regs extends ctl_base;
         REG_CANC_SAT,
         REG_OUT_DROP,
         REG_GAPS,
-        REG_LINK_DROPS
+        REG_LINK_DROPS,
+        REG_POWER_TAG,
+        REG_POWER_MAIN,
+        REG_POWER_CANC
     };
     bit [31:0] earlier;
     bit [31:0] after;

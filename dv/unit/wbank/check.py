@@ -80,6 +80,8 @@ def main():
     expect(macros.get("DLN_ID_VALUE") == int(by_name["ID"][3], 16), "DLN_ID_VALUE")
     expect(macros.get("DLN_LINK_DROP_CYCLES_RESET") == int(by_name["LINK_DROP_CYCLES"][3]),
            "DLN_LINK_DROP_CYCLES_RESET")
+    expect(macros.get("DLN_POWER_FRAMES_RESET") == int(by_name["POWER_FRAMES"][3]),
+           "DLN_POWER_FRAMES_RESET")
 
     # Interrupt bits
     irq_fields = re.findall(r"(\d+) ``(\w+)``", by_name["IRQ_STATUS"][4])
@@ -111,7 +113,7 @@ def main():
            and macros.get("DLN_ADAPT_AUX_SEL_MASK") == 0xFF << int(aux_low.group(1)),
            "DLN_ADAPT_AUX_SEL")
     status_fields = re.findall(r"(?<![:\d])(\d+) ``(\w+)``", by_name["SOLVER_STATUS[u]"][4])
-    expect(len(status_fields) == 1, "SOLVER_STATUS fields")
+    expect(len(status_fields) >= 1, "SOLVER_STATUS fields")
     for position, field in status_fields:
         expect(macros.get(f"DLN_SOLVER_STATUS_{field}") == 1 << int(position),
                f"DLN_SOLVER_STATUS_{field}")

@@ -72,7 +72,7 @@ module dln_wbank_chk
 
   localparam int unsigned TGT_AUX = N_USER;
   localparam int unsigned TGT_CAL = N_USER + 1;
-  localparam int unsigned SWEEP_CYCLES = 2 * N_SLOT;
+  localparam int unsigned SWEEP_CYCLES = dln_wbank_pkg::INIT_SWEEP_CYCLES;
 
   logic       burst_open_q;
   logic [7:0] burst_len_q;

@@ -94,6 +94,13 @@ module tb_wbank_env
   logic          [N_USER-1:0] ev_out_drop;
   logic          [N_USER-1:0] ev_skip;
   dln_qrd_stat_t [N_USER-1:0] ev_stat;
+
+  // Power meter results, changed now and then
+  logic          [N_USER-1:0][31:0] power_main;
+  logic          [N_USER-1:0][31:0] power_canc;
+  logic          [      31:0]       power_tag;
+  logic          [       3:0]       power_frames;
+  logic                             power_restart;
   logic          [N_ELEM-1:0] force_overrun;
 
   int unsigned                local_errors;
@@ -191,7 +198,12 @@ module tb_wbank_env
       .wbank_qrd_delta               (delta),
       .wbank_qrd_r_floor             (r_floor),
       .qrd_wbank_stat                (ev_stat),
-      .sfb_wbank_drop                (ev_out_drop)
+      .sfb_wbank_drop                (ev_out_drop),
+      .wbank_power_frames            (power_frames),
+      .wbank_power_restart           (power_restart),
+      .power_wbank_main              (power_main),
+      .power_wbank_canc              (power_canc),
+      .power_wbank_tag               (power_tag)
   );
 
   tb_wbank_model #(
@@ -268,6 +280,11 @@ module tb_wbank_env
       .dut_bypass          (bypass),
       .dut_snap_input_shift(input_shift),
       .dut_snap_aux_sel    (snap_aux_sel),
+      .power_main          (power_main),
+      .power_canc          (power_canc),
+      .power_tag           (power_tag),
+      .dut_power_frames    (power_frames),
+      .dut_power_restart   (power_restart),
       .dut_snap_reset      (adapt_reset),
       .dut_qrd_lambda_shift(lambda_shift),
       .dut_qrd_aux_sel     (qrd_aux_sel),
@@ -371,6 +388,21 @@ module tb_wbank_env
     for (int u = 0; u < N_USER; u++) begin
       ev_canc_sat[u] <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       ev_out_drop[u] <= (event_rate != 0) && ($urandom % 1000 < event_rate);
+    end
+  end
+
+  // Power results change together, as at a report
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      power_main <= '0;
+      power_canc <= '0;
+      power_tag  <= '0;
+    end else if ($urandom % 64 == 0) begin
+      for (int u = 0; u < N_USER; u++) begin
+        power_main[u] <= $urandom;
+        power_canc[u] <= $urandom;
+      end
+      power_tag <= $urandom;
     end
   end
 
@@ -539,8 +571,8 @@ module tb_wbank_env
         check(bus.awready, "awready not high in the first cycle after INIT_DONE");
       end
     join
-    check(sweep_cycles == 2 * N_SLOT, $sformatf(
-          "clearing sweep took %0d cycles, expected %0d", sweep_cycles, 2 * N_SLOT));
+    check(sweep_cycles == INIT_SWEEP_CYCLES, $sformatf(
+          "clearing sweep took %0d cycles, expected %0d", sweep_cycles, INIT_SWEEP_CYCLES));
     check_tables("after the sweep");
   endtask
 
@@ -557,7 +589,8 @@ module tb_wbank_env
         REG_MASK_SHADOW,
         REG_IRQ_ENABLE,
         REG_DELTA,
-        REG_R_FLOOR
+        REG_R_FLOOR,
+        REG_POWER_FRAMES
     };
     logic [11:0] ro_regs[$] = '{
         REG_ID,
@@ -571,7 +604,10 @@ module tb_wbank_env
         REG_EPOCH_USER,
         REG_EPOCH_OTHER,
         REG_MASK_ACTIVE,
-        REG_SOLVER_STATUS
+        REG_SOLVER_STATUS,
+        REG_POWER_TAG,
+        REG_POWER,
+        REG_POWER + 12'h004
     };
     $display("[%s] registers: reset values, fields, read-only writes", NAME);
     read_all();
@@ -587,6 +623,8 @@ module tb_wbank_env
     check(value == 32'h400, "DELTA reset");
     drv.read_reg(REG_R_FLOOR, value);
     check(value == 32'h800, "R_FLOOR reset");
+    drv.read_reg(REG_POWER_FRAMES, value);
+    check(value == 10, "POWER_FRAMES reset");
 
     // Random values into every read-write register
     repeat (3) begin
@@ -670,6 +708,12 @@ module tb_wbank_env
     for (int u = 0; u < N_USER; u++) drv.apb_read(REG_OUT_DROP + 12'(4 * u), value, error);
     drv.apb_read(REG_DELTA, value, error);
     drv.apb_read(REG_R_FLOOR, value, error);
+    drv.apb_read(REG_POWER_FRAMES, value, error);
+    drv.apb_read(REG_POWER_TAG, value, error);
+    for (int u = 0; u < N_USER; u++) begin
+      drv.apb_read(REG_POWER + 12'(8 * u), value, error);
+      drv.apb_read(REG_POWER + 12'(8 * u + 4), value, error);
+    end
     for (int u = 0; u < N_USER; u++) begin
       drv.apb_read(REG_SOLVER_STATUS + 12'(4 * u), value, error);
       drv.apb_read(REG_SKIPS + 12'(4 * u), value, error);
@@ -688,13 +732,11 @@ module tb_wbank_env
         12'h058,
         12'h07C,
         12'h09C,
-        12'h0A8,
-        12'h0AC,
         12'h0A2,
         12'h0C0,
         12'h0FC,
         12'h13C,
-        12'h1A0,
+        12'h1C0,
         12'h1FC,
         12'h400,
         12'hFFC,
@@ -715,6 +757,8 @@ module tb_wbank_env
       holes.push_back(REG_FAULTS + 12'(4 * N_USER));
       holes.push_back(REG_HELD + 12'(4 * N_USER));
       holes.push_back(REG_POSTS + 12'(4 * N_USER));
+      holes.push_back(REG_POWER + 12'(8 * N_USER));
+      holes.push_back(REG_POWER + 12'(8 * N_USER + 4));
     end
     if (N_ELEM < 32) holes.push_back(REG_LANE_STATS + 12'(16 * N_ELEM));
     foreach (holes[i]) begin

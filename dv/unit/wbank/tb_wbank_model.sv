@@ -89,7 +89,13 @@ module tb_wbank_model
     input logic [N_USER-1:0][QRD_LAMBDA_W-1:0] dut_qrd_lambda_shift,
     input logic [N_USER-1:0][       N_AUX-1:0] dut_qrd_aux_sel,
     input logic [      25:0]                   dut_qrd_delta,
-    input logic [      25:0]                   dut_qrd_r_floor
+    input logic [      25:0]                   dut_qrd_r_floor,
+
+    input logic [N_USER-1:0][31:0] power_main,
+    input logic [N_USER-1:0][31:0] power_canc,
+    input logic [      31:0]       power_tag,
+    input logic [       3:0]       dut_power_frames,
+    input logic                    dut_power_restart
 );
 
   localparam logic [10:0] USER_BITS = 11'((1 << N_USER) - 1);
@@ -130,6 +136,7 @@ module tb_wbank_model
   logic            [          31:0] adapt                   [N_USER];
   logic            [          25:0] delta;
   logic            [          25:0] r_floor;
+  logic            [           3:0] power_frames;
   logic            [    N_USER-1:0] reset_due;
   longint unsigned                  lane_count              [N_ELEM] [     4];
   longint unsigned                  comb_sat_count          [N_BEAM];
@@ -212,6 +219,7 @@ module tb_wbank_model
     adapt          = '{default: '0};
     delta          = 26'h400;
     r_floor        = 26'h800;
+    power_frames   = 4'd10;
     reset_due      = '0;
     skips_count    = '{default: 0};
     faults_count   = '{default: 0};
@@ -297,8 +305,12 @@ module tb_wbank_model
       12'h054: value = 32'(irq_enable);
       12'h0A0: value = 32'(delta);
       12'h0A4: value = 32'(r_floor);
+      12'h0A8: value = 32'(power_frames);
+      12'h0AC: value = power_tag;
       default: begin
-        if (addr >= 12'h080 && addr < 12'h080 + 4 * N_USER) begin
+        if (addr >= 12'h1A0 && addr < 12'h1A0 + 8 * N_USER) begin
+          value = addr[2] ? power_canc[(addr-12'h1A0)/8] : power_main[(addr-12'h1A0)/8];
+        end else if (addr >= 12'h080 && addr < 12'h080 + 4 * N_USER) begin
           value = adapt[(addr-12'h080)/4];
         end else if (addr >= 12'h0B0 && addr < 12'h0B0 + 4 * N_USER) begin
           value = 32'(solver_stat[(addr-12'h0B0)/4].fault);
@@ -484,6 +496,10 @@ module tb_wbank_model
     if (dut_sync_time !== sync_time) fail("sync time output");
     if (dut_lane_en !== lane_en) fail("lane enable output");
     if (dut_link_drop_cycles !== link_drop) fail("link drop output");
+    if (dut_power_frames !== power_frames) fail("power frames output");
+    if (dut_power_restart !== (psel && penable && pready && pwrite && paddr == 12'h0A8)) begin
+      fail($sformatf("power restart %b", dut_power_restart));
+    end
     for (int u = 0; u < N_USER; u++) begin
       if (dut_bypass[u] !== !adapt[u][0]) fail($sformatf("bypass %0d", u));
       if (dut_aux_sel[u] !== adapt[u][16+:N_AUX]) fail($sformatf("aux sel %0d", u));
@@ -603,6 +619,7 @@ module tb_wbank_model
       12'h054: irq_enable = pwdata[N_IRQ_BITS-1:0];
       12'h0A0: delta = pwdata[25:0];
       12'h0A4: r_floor = pwdata[25:0];
+      12'h0A8: power_frames = pwdata[3:0];
       default: begin
         if (mapped && paddr >= 12'h080 && paddr < 12'h080 + 4 * N_USER) begin
           adapt[(paddr-12'h080)/4] = pwdata & ADAPT_FIELDS;

@@ -1,0 +1,62 @@
+// Power meter unit testbench
+
+module tb_dln_power;
+
+  localparam int unsigned TIMEOUT_CYCLES = 800_000;
+
+  logic        clk;
+  logic        large_done;
+  logic        small_done;
+  int unsigned large_errors;
+  int unsigned small_errors;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Large build with the canceller latency, small build with a longer delay and the longest window
+  tb_power_env #(
+      .N_USER     (4),
+      .DELAY      (10),
+      .NAME       ("large"),
+      .SEED       (1),
+      .LONG_WINDOW(1'b0)
+  ) u_large (
+      .clk_i   (clk),
+      .done_o  (large_done),
+      .errors_o(large_errors)
+  );
+
+  tb_power_env #(
+      .N_USER     (2),
+      .DELAY      (15),
+      .NAME       ("small"),
+      .SEED       (2),
+      .LONG_WINDOW(1'b1)
+  ) u_small (
+      .clk_i   (clk),
+      .done_o  (small_done),
+      .errors_o(small_errors)
+  );
+
+  // Collect the verdict
+  initial begin
+    repeat (2) @(posedge clk);
+    fork
+      begin
+        wait (large_done === 1'b1 && small_done === 1'b1);
+      end
+      begin
+        repeat (TIMEOUT_CYCLES) @(posedge clk);
+        $display("ERROR: timeout after %0d cycles", TIMEOUT_CYCLES);
+      end
+    join_any
+    if (large_done === 1'b1 && small_done === 1'b1 && large_errors == 0 && small_errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "power meter unit test failed");
+    end
+  end
+
+endmodule
