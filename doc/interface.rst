@@ -108,34 +108,65 @@ and in the calibration table.
 Reset
 -----
 
-While ``rst_ni`` is low every flop of the block is reset. The release is synchronized by
-two flops, so the logic leaves reset on the second rising edge after ``rst_ni`` rises.
-The block then clears both banks of every beam weight table, which takes 32 cycles, and
-sets ``STATUS.INIT_DONE``. From reset until ``INIT_DONE`` no port accepts a transfer.
+``rst_ni`` resets the whole block. Its assertion takes effect at once, without a clock
+edge, and its release is synchronized by two flops, so the logic leaves reset at the
+second rising edge of ``clk_i`` at which ``rst_ni`` is high. Every control register is
+reset. Datapath registers are not, and they carry no valid data until the first
+alignment. The block then clears both banks of every beam weight table, one address per
+cycle, which takes ``INIT_SWEEP_CYCLES`` cycles (32 in both builds), and sets
+``STATUS.INIT_DONE``. ``INIT_DONE`` is therefore high from the 34th rising edge at which
+``rst_ni`` is high. The table gives every port from the assertion of ``rst_ni`` until
+``INIT_DONE`` rises, and from then on.
 
 .. list-table::
    :header-rows: 1
 
    * - Port
      - During reset and the clearing sweep
+     - From ``INIT_DONE``
    * - Element lanes
-     - ``tready`` low
-   * - APB
-     - ``pready`` low, so an access in progress waits until ``INIT_DONE``
-   * - AXI4
-     - ``awready``, ``wready``, ``arready`` low, ``bvalid`` and ``rvalid`` low
-   * - Beam outputs
-     - ``tvalid`` low
-   * - ``irq_o``
-     - low
+     - ``tready`` low, so no beat is accepted or counted
+     - ``tready`` high unless the lane FIFO is full and not popped in the same cycle
    * - ``sync_i``
-     - ignored
+     - Ignored
+     - A pulse arms alignment
+   * - APB
+     - ``pready`` and ``pslverr`` low, ``prdata`` zero. An access in progress waits
+     - An access waiting from the sweep completes in the first cycle with ``INIT_DONE``
+       high
+   * - AXI4 write
+     - ``awready``, ``wready`` and ``bvalid`` low, ``bid`` and ``bresp`` zero
+     - ``awready`` high while no burst is open
+   * - AXI4 read
+     - ``arready`` and ``rvalid`` low, ``rid`` and ``rdata`` zero, ``rresp`` SLVERR,
+       ``rlast`` high
+     - ``arready`` high while no read is answered
+   * - Beam outputs
+     - ``tvalid`` and ``tlast`` low, ``tuser`` zero, ``tdata`` undefined
+     - ``tvalid`` low until the first delivered block of the first timeline
+   * - ``irq_o``
+     - Low
+     - ``IRQ_STATUS & IRQ_ENABLE``, all zero until the first event
 
-After reset the time base is stopped, no lane is aligned, every register holds its reset
-value, both calibration banks hold unity for every element, no element is masked, every
-weight table holds zero, and every beam's active bank is bank 0. Every user beam
-therefore outputs nothing until the first alignment and zero samples until its first
-commit. The first access on any port may start in the cycle after ``INIT_DONE`` rises.
+``bid``, ``bresp``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``tdata``, ``tlast`` and
+``tuser`` carry meaning only while their ``valid`` is high, and ``prdata`` only while
+``pready`` is high. The first access on any port may start in the first cycle with
+``INIT_DONE`` high.
+
+A reset in the middle of traffic abandons everything in flight. An AXI burst or read that
+has been accepted gets no response, and its master must start again after ``INIT_DONE``.
+Beats held in the lane FIFOs, frames in the pipelines, blocks in the skid buffers and
+pending commits are discarded without a count. An APB access that is in progress when
+``rst_ni`` falls is held with ``pready`` low and completes after ``INIT_DONE``, as if it
+had started then.
+
+After ``INIT_DONE`` every register holds its reset value from the register map. The time
+base is stopped (``TIME`` reads zero), no lane is aligned, no commit is pending and no AXI
+burst is open. Both calibration banks hold unity for every element, no element is masked,
+every weight table holds zero and every active bank is bank 0. Every canceller is
+bypassed with zero weights, and every solver problem starts from ``R = sqrt(delta) I`` and
+``z = 0`` at its first update. Every user beam therefore outputs nothing until the first
+alignment and zero samples until its first commit.
 
 Element lanes and alignment
 ---------------------------
@@ -616,8 +647,9 @@ Register map
 
 Registers are 32 bits wide at word addresses. ``PSTRB`` and ``PPROT`` are ignored. An
 access to an address not in the map returns zero with ``PSLVERR`` high and writes
-nothing. Writes to read-only registers are ignored without error. Counters are 32-bit,
-saturate at all ones and clear on read.
+nothing. In the access column, RO is read-only, RW read-write, W1C cleared by writing
+ones, and RC cleared by a read. Writes to RO and RC registers are ignored without error.
+Counters are 32-bit, saturate at all ones and clear on read.
 
 .. list-table::
    :header-rows: 1
