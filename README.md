@@ -41,6 +41,7 @@ Both run one element sample per cycle at 460.8 MHz.
   internal cells, Newton-Raphson back-substitution, weight posts every 64 rounds, freeze
   on saturation or fault
 - Block-based skid buffer per beam with counted drops and discontinuity flags
+- Per-beam power meter at the beamformer and canceller outputs over 2^n frames
 
 ## Running
 
@@ -109,6 +110,6 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
 - The snapshot unit's and solver's bound checkers are not bound in the top-level
   testbench. The solver's delay-RAM check fired there in the first rounds after reset, and
   the cause (the checker's start-up or a real read before write) has not been analysed.
-- Not built yet: the per-beam power meter, coverage, formal proofs, the mutant table and
+- Not built yet: coverage, formal proofs, the mutant table and
   run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
   the large build only, and most adaptive tests run the large build only.
