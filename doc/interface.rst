@@ -385,9 +385,10 @@ report, and reading them clears nothing. To read a consistent set, read ``POWER_
 before and after the power registers and repeat if it changed.
 
 * A measurement that contains a fill frame or an invalid frame is discarded, and the
-  registers keep the last report. A re-sync therefore discards the measurement in
-  progress, and the first report of the new timeline is the first whole measurement
-  whose first tag is a multiple of ``16 x 2^n`` on that timeline.
+  registers keep the last report. A re-sync therefore discards every measurement that
+  would include one of its fill frames, and the first report of the new timeline is the
+  first whole measurement whose first tag is a multiple of ``16 x 2^n`` on that
+  timeline.
 * A write to ``POWER_FRAMES``, even of the value it holds, discards every measurement
   that has not been reported. The next report has the new length.
 * After reset the registers read 0 until the first report.
