@@ -83,7 +83,8 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
 | afb (one element) | 100,817 | 522 ps |
 | cmac_sum (one 32-term beam sum) | 164,767 | 216 ps |
 | comb control | 20,959 | 597 ps |
-| canc (one beam) | 88,565 | 566 ps |
+| canc (one beam) | 88,718 | 577 ps |
+| power (four beams) | 48,658 | 592 ps |
 | sfb (one beam) | 59,206 | 162 ps |
 | wbank (reduced) | 95,848 | 381 ps |
 | snap | 11,998 | 824 ps |
