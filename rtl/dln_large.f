@@ -4,6 +4,7 @@ rtl/dln_wbank_pkg.sv
 rtl/dln_sfb_pkg.sv
 rtl/dln_qrd_pkg.sv
 rtl/dln_afb_pkg.sv
+rtl/dln_ram_pkg.sv
 rtl/dln_ram_1r1w.sv
 rtl/dln_ram_sp.sv
 rtl/dln_rst_sync.sv

@@ -1,6 +1,8 @@
 // Simple dual-port RAM wrapper
 
-module dln_ram_1r1w #(
+module dln_ram_1r1w
+  import dln_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 32,
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -9,14 +11,15 @@ module dln_ram_1r1w #(
     input  logic              wr_en_i,
     input  logic [ADDR_W-1:0] wr_addr_i,
     input  logic [ WIDTH-1:0] wr_data_i,
+    // Bits with a clear mask keep their old value, and an open port writes whole words
+    input  logic [ WIDTH-1:0] wr_mask_i = '1,
     input  logic              rd_en_i,
     input  logic [ADDR_W-1:0] rd_addr_i,
     output logic [ WIDTH-1:0] rd_data_o
 );
 
 `ifdef DLN_RAM_MACROS
-  // Arrays up to 4,096 bits stay as flops
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+  localparam bit USE_MACRO = (DEPTH * WIDTH > RAM_FLOP_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -31,7 +34,7 @@ module dln_ram_1r1w #(
     // Write port
     always_ff @(posedge clk_i) begin
       if (wr_en_i) begin
-        mem_q[wr_addr_i] <= wr_data_i;
+        mem_q[wr_addr_i] <= (wr_data_i & wr_mask_i) | (mem_q[wr_addr_i] & ~wr_mask_i);
       end
     end
 
@@ -43,12 +46,12 @@ module dln_ram_1r1w #(
     end
   end else begin : g_macro
 `ifdef DLN_RAM_MACROS
-    localparam int unsigned SHAPE = best_shape(DEPTH, WIDTH);
-    localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
-    localparam int unsigned TILE_WIDTH = shape_width(SHAPE);
+    localparam int unsigned SHAPE = dln_macro_best(MACRO_REGFILE, DEPTH, WIDTH);
+    localparam int unsigned TILE_DEPTH = dln_macro_depth(MACRO_REGFILE, SHAPE);
+    localparam int unsigned TILE_WIDTH = dln_macro_width(MACRO_REGFILE, SHAPE);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int unsigned N_ROW = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int unsigned N_COL = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned N_ROW = dln_tiles(DEPTH, TILE_DEPTH);
+    localparam int unsigned N_COL = dln_tiles(WIDTH, TILE_WIDTH);
     localparam int unsigned ROW_W = (N_ROW > 1) ? $clog2(N_ROW) : 1;
     localparam int unsigned FULL_ADDR_W = TILE_ADDR_W + ROW_W;
     localparam int unsigned PAD_W = N_COL * TILE_WIDTH;
@@ -56,12 +59,14 @@ module dln_ram_1r1w #(
     logic [FULL_ADDR_W-1:0]            wr_addr_full;
     logic [FULL_ADDR_W-1:0]            rd_addr_full;
     logic [      PAD_W-1:0]            wr_data_pad;
+    logic [      PAD_W-1:0]            wr_mask_pad;
     logic [      N_ROW-1:0][PAD_W-1:0] rd_data_row;
     logic [      ROW_W-1:0]            rd_row_q;
 
     assign wr_addr_full = FULL_ADDR_W'(wr_addr_i);
     assign rd_addr_full = FULL_ADDR_W'(rd_addr_i);
     assign wr_data_pad  = PAD_W'(wr_data_i);
+    assign wr_mask_pad  = PAD_W'(wr_mask_i);
 
     // Remember which row answers the read
     always_ff @(posedge clk_i) begin
@@ -91,7 +96,7 @@ module dln_ram_1r1w #(
               .wen_in   (row_wr_en),
               .waddr_in (wr_addr_full[TILE_ADDR_W-1:0]),
               .wdata_in (wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (wr_mask_pad[c*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (SHAPE == 1) begin : g_64x64
           fakeregfile_64x64 u_macro (
@@ -103,7 +108,7 @@ module dln_ram_1r1w #(
               .wen_in   (row_wr_en),
               .waddr_in (wr_addr_full[TILE_ADDR_W-1:0]),
               .wdata_in (wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (wr_mask_pad[c*TILE_WIDTH+:TILE_WIDTH])
           );
         end else begin : g_128x64
           fakeregfile_128x64 u_macro (
@@ -115,7 +120,7 @@ module dln_ram_1r1w #(
               .wen_in   (row_wr_en),
               .waddr_in (wr_addr_full[TILE_ADDR_W-1:0]),
               .wdata_in (wr_data_pad[c*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (wr_mask_pad[c*TILE_WIDTH+:TILE_WIDTH])
           );
         end
       end
@@ -123,52 +128,5 @@ module dln_ram_1r1w #(
 `endif
   end
 
-`ifdef DLN_RAM_MACROS
-  // Register file macro shapes of the platform
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      0: return 32;
-      1: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      0: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  // Macro area in units of 0.001 um2, from the Liberty files
-  function automatic int unsigned shape_area(input int unsigned shape);
-    case (shape)
-      0: return 82413;
-      1: return 229324;
-      default: return 275188;
-    endcase
-  endfunction
-
-  // Pick the shape whose tiling has the least macro area, then the fewest tiles
-  function automatic int unsigned best_shape(input int unsigned depth, input int unsigned width);
-    int unsigned tiles;
-    int unsigned area;
-    int unsigned best_tiles;
-    int unsigned best_area;
-    best_shape = 0;
-    best_tiles = '1;
-    best_area  = '1;
-    for (int unsigned s = 0; s < 3; s++) begin
-      tiles = ((depth + shape_depth(s) - 1) / shape_depth(s)) *
-          ((width + shape_width(s) - 1) / shape_width(s));
-      area = tiles * shape_area(s);
-      if ((area < best_area) || ((area == best_area) && (tiles < best_tiles))) begin
-        best_tiles = tiles;
-        best_area  = area;
-        best_shape = s;
-      end
-    end
-  endfunction
-`endif
 
 endmodule

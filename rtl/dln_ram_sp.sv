@@ -1,6 +1,8 @@
 // Single-port RAM wrapper
 
-module dln_ram_sp #(
+module dln_ram_sp
+  import dln_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 128,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -14,8 +16,7 @@ module dln_ram_sp #(
 );
 
 `ifdef DLN_RAM_MACROS
-  // Arrays up to 4,096 bits stay as flops
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+  localparam bit USE_MACRO = (DEPTH * WIDTH > RAM_FLOP_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
@@ -39,12 +40,12 @@ module dln_ram_sp #(
     end
   end else begin : g_macro
 `ifdef DLN_RAM_MACROS
-    localparam int unsigned SHAPE = best_shape(DEPTH, WIDTH);
-    localparam int unsigned TILE_DEPTH = shape_depth(SHAPE);
-    localparam int unsigned TILE_WIDTH = shape_width(SHAPE);
+    localparam int unsigned SHAPE = dln_macro_best(MACRO_SRAM, DEPTH, WIDTH);
+    localparam int unsigned TILE_DEPTH = dln_macro_depth(MACRO_SRAM, SHAPE);
+    localparam int unsigned TILE_WIDTH = dln_macro_width(MACRO_SRAM, SHAPE);
     localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int unsigned N_ROW = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int unsigned N_COL = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned N_ROW = dln_tiles(DEPTH, TILE_DEPTH);
+    localparam int unsigned N_COL = dln_tiles(WIDTH, TILE_WIDTH);
     localparam int unsigned ROW_W = (N_ROW > 1) ? $clog2(N_ROW) : 1;
     localparam int unsigned FULL_ADDR_W = TILE_ADDR_W + ROW_W;
     localparam int unsigned PAD_W = N_COL * TILE_WIDTH;
@@ -115,56 +116,5 @@ module dln_ram_sp #(
 `endif
   end
 
-`ifdef DLN_RAM_MACROS
-  // Single-port macro shapes of the platform
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      0: return 32;
-      1: return 256;
-      2: return 256;
-      default: return 2048;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      0: return 46;
-      1: return 64;
-      2: return 128;
-      default: return 39;
-    endcase
-  endfunction
-
-  // Macro area in units of 0.001 um2, from the Liberty files
-  function automatic int unsigned shape_area(input int unsigned shape);
-    case (shape)
-      0: return 61810;
-      1: return 687971;
-      2: return 1375941;
-      default: return 3353857;
-    endcase
-  endfunction
-
-  // Pick the shape whose tiling has the least macro area, then the fewest tiles
-  function automatic int unsigned best_shape(input int unsigned depth, input int unsigned width);
-    int unsigned tiles;
-    int unsigned area;
-    int unsigned best_tiles;
-    int unsigned best_area;
-    best_shape = 0;
-    best_tiles = '1;
-    best_area  = '1;
-    for (int unsigned s = 0; s < 4; s++) begin
-      tiles = ((depth + shape_depth(s) - 1) / shape_depth(s)) *
-          ((width + shape_width(s) - 1) / shape_width(s));
-      area = tiles * shape_area(s);
-      if ((area < best_area) || ((area == best_area) && (tiles < best_tiles))) begin
-        best_tiles = tiles;
-        best_area  = area;
-        best_shape = s;
-      end
-    end
-  endfunction
-`endif
 
 endmodule

@@ -34,19 +34,21 @@ module dln_wbank_tables
   localparam int unsigned N_GROUP = N_ELEM / GROUP_ELEMS;
   localparam int unsigned ADDR_W = SLOT_W + 1;
   localparam int unsigned WORD_W = $bits(dln_wgt_t);
+  localparam int unsigned ROW_W = N_ELEM * WORD_W;
   localparam int unsigned SEL_W = $clog2(N_USER + 1);
   localparam dln_wgt_t CAL_UNITY = '{re: 16'sh4000, im: 16'sh0000};
 
-  logic                                  init_done_q;
-  logic     [    ADDR_W-1:0]             sweep_addr_q;
-  logic                                  loader_bank;
-  logic                                  beam_write;
-  logic     [    LANE_W-1:0]             wr_lane;
-  logic     [    SLOT_W-1:0]             wr_slot;
-  logic     [    ADDR_W-1:0]             wr_addr;
-  logic     [AXI_DATA_W-1:0]             wr_data;
+  logic                              init_done_q;
+  logic     [ADDR_W-1:0]             sweep_addr_q;
+  logic                              loader_bank;
+  logic                              beam_write;
+  logic     [LANE_W-1:0]             wr_lane;
+  logic     [SLOT_W-1:0]             wr_slot;
+  logic     [ADDR_W-1:0]             wr_addr;
+  logic     [ ROW_W-1:0]             wr_data;
+  logic     [ ROW_W-1:0]             wr_mask;
 
-  dln_wgt_t [           1:0][N_ELEM-1:0] cal_q;
+  dln_wgt_t [       1:0][N_ELEM-1:0] cal_q;
 
   // Clear both banks of every RAM, one address per cycle, after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -76,38 +78,43 @@ module dln_wbank_tables
   assign wr_lane    = dln_lane_of(loader_tables_wr_subband);
   assign wr_slot    = dln_bitrev4(loader_tables_wr_subband[SLOT_W-1:0]);
   assign wr_addr    = init_done_q ? {loader_bank, wr_slot} : sweep_addr_q;
-  assign wr_data    = init_done_q ? loader_tables_wr_data : '0;
 
-  // One RAM per beam, lane and group of four elements
+  // Place the beat on its four elements of the row and mask the rest. A
+  // read-merge-write is impossible because the read port is busy every cycle.
+  always_comb begin
+    for (int unsigned g = 0; g < N_GROUP; g++) begin
+      wr_data[g*AXI_DATA_W+:AXI_DATA_W] = init_done_q ? loader_tables_wr_data : '0;
+      wr_mask[g*AXI_DATA_W+:AXI_DATA_W] = {AXI_DATA_W{!init_done_q ||
+                                                      (32'(loader_tables_wr_group) == g)}};
+    end
+  end
+
+  // One RAM per beam and lane, each word a whole row of elements
   for (genvar b = 0; b < N_BEAM; b++) begin : g_beam
     localparam int unsigned SEL = (b < N_USER) ? b : N_USER;
 
     for (genvar l = 0; l < N_LANE; l++) begin : g_lane
-      for (genvar g = 0; g < N_GROUP; g++) begin : g_group
-        logic                  wr_en;
-        logic [AXI_DATA_W-1:0] rd_data;
+      logic             wr_en;
+      logic [ROW_W-1:0] rd_data;
 
-        assign wr_en = !init_done_q ||
-                       (beam_write && (32'(loader_tables_wr_beam) == b) &&
-                        (32'(wr_lane) == l) && (32'(loader_tables_wr_group) == g));
+      assign wr_en = !init_done_q ||
+                     (beam_write && (32'(loader_tables_wr_beam) == b) && (32'(wr_lane) == l));
 
-        dln_ram_1r1w #(
-            .DEPTH(2 * N_SLOT),
-            .WIDTH(AXI_DATA_W)
-        ) u_ram (
-            .clk_i    (clk_i),
-            .wr_en_i  (wr_en),
-            .wr_addr_i(wr_addr),
-            .wr_data_i(wr_data),
-            .rd_en_i  (comb_wbank_rd_en),
-            .rd_addr_i({comb_wbank_bank[SEL], comb_wbank_rd_slot}),
-            .rd_data_o(rd_data)
-        );
+      dln_ram_1r1w #(
+          .DEPTH(2 * N_SLOT),
+          .WIDTH(ROW_W)
+      ) u_ram (
+          .clk_i    (clk_i),
+          .wr_en_i  (wr_en),
+          .wr_addr_i(wr_addr),
+          .wr_data_i(wr_data),
+          .wr_mask_i(wr_mask),
+          .rd_en_i  (comb_wbank_rd_en),
+          .rd_addr_i({comb_wbank_bank[SEL], comb_wbank_rd_slot}),
+          .rd_data_o(rd_data)
+      );
 
-        for (genvar i = 0; i < GROUP_ELEMS; i++) begin : g_elem
-          assign wbank_comb_weight[b][l][GROUP_ELEMS*g+i] = rd_data[WORD_W*i+:WORD_W];
-        end
-      end
+      assign wbank_comb_weight[b][l] = rd_data;
     end
   end
 

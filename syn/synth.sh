@@ -35,28 +35,7 @@ for lib in $CELL_LIBS $MACRO_LIBS; do
 done
 
 # Check the RAM wrappers as flops and as macro tiles
-for mode in flop macro; do
-  dir=$out/ramcheck-$mode
-  mkdir -p "$dir"
-  defines=()
-  [ "$mode" = macro ] && defines=(+define+DLN_RAM_MACROS syn/models/*.sv)
-  echo "synth: checking the RAM wrappers ($mode)"
-  if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -O1 \
-    --x-assign unique --x-initial unique --top-module tb_dln_ram \
-    rtl/dln_ram_1r1w.sv rtl/dln_ram_sp.sv "${defines[@]}" \
-    syn/test/tb_dln_ram_case.sv syn/test/tb_dln_ram.sv \
-    --Mdir "$dir/obj" -o ../Vtb > "$dir/build.log" 2>&1; then
-    tail -20 "$dir/build.log"
-    echo "synth: RAM check build FAILED ($mode)"
-    exit 1
-  fi
-  (cd "$dir" && ./Vtb +verilator+rand+reset+2 +verilator+seed+1) > "$dir/run.log" 2>&1 || true
-  grep "^ram check" "$dir/run.log" | sed 's/^/  /'
-  if ! grep -q "^TEST PASSED" "$dir/run.log"; then
-    echo "synth: RAM check FAILED ($mode)"
-    exit 1
-  fi
-done
+bash syn/ram_check.sh "$out/ramcheck"
 
 # Synthesize and time one unit: name, top, then parameters, extra sources and black boxes
 run_unit() {

@@ -2,7 +2,7 @@
 
 module tb_dln_ram;
 
-  localparam int unsigned N_CASE = 12;
+  localparam int unsigned N_CASE = 15;
 
   logic                     clk;
   logic        [N_CASE-1:0] done;
@@ -114,6 +114,35 @@ module tb_dln_ram;
       .errors_o(errors[11])
   );
 
+  // Weight table rows of both builds and a flop-sized array, written through the mask
+  tb_dln_ram_case #(
+      .DEPTH (32),
+      .WIDTH (1024),
+      .MASKED(1'b1)
+  ) u_case12 (
+      .clk_i(clk),
+      .done_o(done[12]),
+      .errors_o(errors[12])
+  );
+  tb_dln_ram_case #(
+      .DEPTH (32),
+      .WIDTH (256),
+      .MASKED(1'b1)
+  ) u_case13 (
+      .clk_i(clk),
+      .done_o(done[13]),
+      .errors_o(errors[13])
+  );
+  tb_dln_ram_case #(
+      .DEPTH (16),
+      .WIDTH (200),
+      .MASKED(1'b1)
+  ) u_case14 (
+      .clk_i(clk),
+      .done_o(done[14]),
+      .errors_o(errors[14])
+  );
+
   // Wait for every case and sum the errors
   initial begin
     int unsigned total;
@@ -125,7 +154,7 @@ module tb_dln_ram;
     if (total == 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED: %0d read mismatches", total);
+      $display("TEST FAILED: %0d read mismatches or unexercised masks", total);
     end
     $finish;
   end

@@ -748,6 +748,59 @@ module tb_wbank_env
     check_tables("after the loads");
   endtask
 
+  // One burst that must end with its response within a bound
+  task automatic load_bounded(input logic [16:0] addr, input int unsigned length,
+                              input string what);
+    bit          finished = 0;
+    int unsigned waited = 0;
+    fork
+      begin
+        drv.load_expect(addr, length, -1, AXI_RESP_OKAY, what);
+        finished = 1;
+      end
+      while (!finished && waited < 2 * BURST_MAX + 200) begin
+        @(posedge clk);
+        waited++;
+      end
+    join_any
+    check(finished, $sformatf("%s: no write response after %0d cycles", what, waited));
+  endtask
+
+  // Beats that cover only part of a table row: each writes its own four
+  // elements and leaves the rest of the row as it was
+  task automatic test_partial_rows();
+    logic [16:0] base;
+    int unsigned beam;
+    int unsigned first;
+    int unsigned length;
+    $display("[%s] single beats and bursts that start or end inside a row", NAME);
+
+    // A single beat into every element group of one subband
+    beam = $urandom % N_USER;
+    for (int g = 0; g < 8; g++) begin
+      load_bounded(user_addr(beam) + 17'(7 * 128 + 16 * g), 1, $sformatf("single beat %0d", g));
+      check_tables($sformatf("after a single beat to elements %0d to %0d", 4 * g, 4 * g + 3));
+    end
+
+    // Elements 4 to 7 alone, on the auxiliary set and on the last subband
+    load_bounded(aux_addr(N_AUX - 1) + 17'h010, 1, "single beat, auxiliary elements 4 to 7");
+    load_bounded(user_addr(0) + 17'(31 * 128 + 16), 1, "single beat, last subband");
+    check_tables("after single beats on the auxiliary set and the last subband");
+
+    // Bursts whose first and last beats fall inside rows, across subbands
+    repeat (12) begin
+      beam  = $urandom % N_BEAM;
+      base  = (beam < N_USER) ? user_addr(beam) : aux_addr(beam - N_USER);
+      first = 1 + $urandom % 255;
+      if (first % 8 == 0) first++;
+      length = 1 + $urandom % (256 - first);
+      if ((first + length) % 8 == 0 && length > 1) length--;
+      load_bounded(base + 17'(16 * first), length, $sformatf(
+                   "beam %0d beats %0d to %0d", beam, first, first + length - 1));
+    end
+    check_tables("after bursts inside rows");
+  endtask
+
   // Refused bursts write nothing
   task automatic test_burst_errors();
     logic [127:0] beats  [$];
@@ -1343,6 +1396,7 @@ module tb_wbank_env
     test_axi_reads();
     test_no_time();
     test_loads();
+    test_partial_rows();
     test_burst_errors();
     pulse_release();
     test_time_carry();
