@@ -16,7 +16,7 @@ VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS   := $(sort $(basename $(notdir $(wildcard dv/top/tests/*.cfg))))
 
-.PHONY: all lint elab test unit top proto synth clean FORCE
+.PHONY: all lint elab test unit top proto synth ram-check clean FORCE
 
 CFG         ?= large
 TEST        ?= smoke
@@ -47,6 +47,10 @@ elab:
 # Unit synthesis and static timing of the large build (SYNTH_UNITS="a b" picks units)
 synth:
 	bash syn/synth.sh $(BUILD)/synth
+
+# RAM wrappers as flops and as macro tiles against the macro models, also run by synth
+ram-check:
+	JOBS=$(JOBS) bash syn/ram_check.sh $(BUILD)/ram-check
 
 # Unit testbench: dv/unit/<name>/files.f, optional prep.py before and check.py after the run
 unit-%: FORCE

@@ -86,14 +86,24 @@ this order. User beam data also carries the beam's weight epoch, constant over a
 Weight tables
 -------------
 
-Each beam's weights are held in ``N_LANE x N_ELEM / 4`` RAMs of 32 words by 128 bits, one
-per (beam, lane, group of four elements). The word address is ``{bank, slot}``, so the two
-banks sit in one 1R1W RAM and the bank bit is the address MSB. The beamformer drives the
-read slot and one bank bit per user beam and one for the auxiliary set, and the read data
-comes back one cycle later. The loader writes only the shadow bank, the inverse of the
+Each beam's weights are held in two RAMs of 32 words, one per lane. A word holds one
+subband's weights for every element (``32 x N_ELEM`` bits, 1,024 in the large build and 256
+in the small build). The word address is ``{bank, slot}``, so the two banks sit in one 1R1W
+RAM and the bank bit is the address MSB. The beamformer drives the read slot and one bank
+bit per user beam and one for the auxiliary set, and the read data comes back one cycle
+later, registered in the RAM. The loader writes only the shadow bank, the inverse of the
 bank bit the beamformer is using. Because a burst is refused for a target with a pending
 commit and a commit is refused for a target with an open burst, the two never meet on a
-word.
+word. After reset the clearing sweep writes zero to one address of every table RAM per
+cycle, both banks in 32 cycles.
+
+Every table RAM is larger than the 4,096 bits up to which the RAM wrapper keeps an array in
+flops, so in synthesis it is tiled from the platform's 1R1W register-file macros (23 macros
+of 32 x 46 bits per RAM in the large build, 6 in the small build). A 128-bit loader beat
+covers four elements of a word and is written through the per-bit write mask, which leaves
+the other elements of the word as they were. Beats are never paired into whole words,
+because a burst can be a single beat or start and end in the middle of a word, and the read
+port is busy every cycle, so a read-merge-write is not possible.
 
 Commits
 -------

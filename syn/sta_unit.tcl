@@ -15,9 +15,11 @@ read_verilog $out/netlist.v
 link_design $::env(UNIT_TOP)
 read_sdc $::env(SDC_FILE)
 
-# Buffer high-fanout nets by gain, as placement would, so that a flop driving a
-# wide enable is not timed with its whole load on one output
+# Buffer the input ports and high-fanout nets by gain, as placement would, so
+# that a flop driving a wide enable, or a port driving the address pins of every
+# table macro, is not timed with its whole load on one output
 set_dont_use [get_lib_cells {*/*x1p*_ASAP7* */*xp*_ASAP7* */SDF* */ICG*}]
+buffer_ports -inputs
 repair_design -pre_placement
 
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \

@@ -78,25 +78,57 @@ units=$(grep -v '^\s*#' syn/units.list | awk -v only="${SYNTH_UNITS:-}" '
 echo "synth: $(wc -l <<< "$units") units, $jobs at a time, clock $CLOCK_PERIOD ps"
 xargs -P "$jobs" -L 1 bash -c 'run_unit "$@"' _ <<< "$units"
 
-# Tabulate cells, area, slack and the worst path of each unit
+# Tabulate standard cells, macros, area, slack and the worst path of each unit
 summary=$out/summary.txt
 failed=0
 {
-  printf '%-12s %-36s %9s %11s %9s  %s\n' unit top cells "area um2" "slack ps" "worst path"
+  printf '%-12s %-36s %9s %6s %11s %9s  %s\n' unit top cells macros "area um2" "slack ps" "worst path"
   while read -r name top rest; do
     dir=$out/$name
     params=$(tr ' ' '\n' <<< "$rest" | { grep '=' || true; } | sed 's/^N_//' | paste -sd, -)
     top="$top${params:+ ($params)}"
     slack=$(awk '$1 == "slack" && $2 ~ /^-?[0-9.]+$/ {print $2}' "$dir/timing.txt" 2> /dev/null || true)
     if [ -z "$slack" ]; then
-      printf '%-12s %-36s %9s %11s %9s  %s\n' "$name" "$top" - - FAILED "no slack line"
+      printf '%-12s %-36s %9s %6s %11s %9s  %s\n' "$name" "$top" - - - FAILED "no slack line"
       failed=$((failed + 1))
       continue
     fi
     cells=$(awk '$NF == "cells" {print $1; exit}' "$dir/stat.txt")
+    macros=0
+    [ -f "$dir/macros.txt" ] && macros=$(awk '$NF == "cells" {print $1; exit}' "$dir/macros.txt")
+    macros=${macros:-0}
+    cells=$((cells - macros))
     area=$(awk '/Chip area for module/ {printf "%.0f", $NF}' "$dir/stat.txt")
     path=$(awk '$1 == "path" {print $4 " -> " $5; exit}' "$dir/timing.txt" | sed 's/\$_[A-Z0-9_]*//g')
-    printf '%-12s %-36s %9s %11s %9s  %s\n' "$name" "$top" "$cells" "$area" "$slack" "$path"
+    printf '%-12s %-36s %9s %6s %11s %9s  %s\n' "$name" "$top" "$cells" "$macros" "$area" "$slack" "$path"
+  done <<< "$units"
+
+  # Weight storage of each weight bank unit. Its register-file macros are the
+  # beam weight tables, because the tables are its only 1R1W RAMs.
+  while read -r name top rest; do
+    [ "$top" = dln_wbank ] || continue
+    stat=$out/$name/stat.txt
+    [ -f "$stat" ] || continue
+    tables=$(awk '$NF ~ /^fakeregfile_/ {print $1, $NF}' "$stat")
+    if [ -z "$tables" ]; then
+      printf '\n%s: weight tables FAILED, no register-file macros in the netlist\n' "$name"
+      failed=$((failed + 1))
+      continue
+    fi
+    count=0
+    table_area=0
+    while read -r number macro; do
+      count=$((count + number))
+      table_area=$(awk -v n="$number" -v sum="$table_area" '$1 == "area" {
+        gsub(";", "", $3); printf "%.0f", sum + n * $3; exit}' "$lib_dir/$macro.lib")
+    done <<< "$tables"
+    total=$(awk '$NF == "cells" {print $1; exit}' "$stat")
+    macros=$(awk '$NF == "cells" {print $1; exit}' "$out/$name/macros.txt" 2> /dev/null || true)
+    macros=${macros:-0}
+    printf '\n%s weight storage: %s macros (%s), %s um2\n' "$name" "$count" \
+      "$(awk '{print $1 " x " $2}' <<< "$tables" | paste -sd, -)" "$table_area"
+    printf '%s without it: %s standard cells and %s other macros\n' "$name" \
+      "$((total - macros))" "$((macros - count))"
   done <<< "$units"
 
   # List the three worst paths of every unit that misses timing

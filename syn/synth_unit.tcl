@@ -56,6 +56,9 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 check -assert -mapped
 tee -q -o $out/stat.txt stat {*}$lib_args
 
+# Macro count and area on their own
+tee -q -o $out/macros.txt stat {*}$lib_args t:fake*
+
 # Drop the black boxes, which have their own units, so the netlist links alone
 foreach module $::env(UNIT_BLACKBOXES) {
   delete t:$module

@@ -6,5 +6,8 @@ bind dln_wbank dln_wbank_chk #(
     .N_AUX (N_AUX)
 ) u_chk (
     .*,
-    .commit_entries(u_commit.entry_q)
+    .commit_entries(u_commit.entry_q),
+    .table_wr_addr (u_tables.wr_addr),
+    .table_wr_mask (u_tables.wr_mask),
+    .table_wr_data (u_tables.wr_data)
 );

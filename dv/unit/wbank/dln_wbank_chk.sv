@@ -9,6 +9,8 @@ module dln_wbank_chk
     localparam int unsigned N_BEAM  = N_USER + N_AUX,
     localparam int unsigned N_TGT   = N_USER + 3,
     localparam int unsigned BEAM_W  = $clog2(N_BEAM),
+    localparam int unsigned GROUP_W = 3,
+    localparam int unsigned ROW_W   = 32 * N_ELEM,
     localparam int unsigned ENTRY_W = 2 * N_TGT + TIME_W + GEN_W + EPOCH_W + 1
 ) (
     input logic clk_i,
@@ -61,28 +63,36 @@ module dln_wbank_chk
     input logic      [N_USER:0] comb_wbank_applied,
     input logic                 ingress_wbank_release,
 
-    input logic [ N_TGT-1:0]              commit_pending,
-    input logic [ N_TGT-1:0]              commit_accept,
-    input logic [ N_TGT-1:0]              loader_commit_open,
-    input logic [ N_TGT-1:0][ENTRY_W-1:0] commit_entries,
-    input logic                           loader_tables_wr_en,
-    input logic                           loader_tables_wr_cal,
-    input logic [BEAM_W-1:0]              loader_tables_wr_beam
+    input logic [  N_TGT-1:0]              commit_pending,
+    input logic [  N_TGT-1:0]              commit_accept,
+    input logic [  N_TGT-1:0]              loader_commit_open,
+    input logic [  N_TGT-1:0][ENTRY_W-1:0] commit_entries,
+    input logic                            loader_tables_wr_en,
+    input logic                            loader_tables_wr_cal,
+    input logic [ BEAM_W-1:0]              loader_tables_wr_beam,
+    input logic [GROUP_W-1:0]              loader_tables_wr_group,
+    input logic [   N_USER:0]              comb_wbank_bank,
+
+    input logic [ SLOT_W:0] table_wr_addr,
+    input logic [ROW_W-1:0] table_wr_mask,
+    input logic [ROW_W-1:0] table_wr_data
 );
 
   localparam int unsigned TGT_AUX = N_USER;
   localparam int unsigned TGT_CAL = N_USER + 1;
   localparam int unsigned SWEEP_CYCLES = 2 * N_SLOT;
 
-  logic       burst_open_q;
-  logic [7:0] burst_len_q;
-  logic [8:0] burst_beats_q;
-  logic       read_open_q;
-  logic [7:0] read_len_q;
-  logic [8:0] read_beats_q;
-  logic [5:0] sweep_q;
-  logic       entries_disjoint;
-  logic       write_target_pending;
+  logic             burst_open_q;
+  logic [      7:0] burst_len_q;
+  logic [      8:0] burst_beats_q;
+  logic             read_open_q;
+  logic [      7:0] read_len_q;
+  logic [      8:0] read_beats_q;
+  logic [      5:0] sweep_q;
+  logic             entries_disjoint;
+  logic             write_target_pending;
+  logic             write_active_bank;
+  logic [ROW_W-1:0] beat_mask;
 
   // Track the open write and read bursts
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,6 +166,17 @@ module dln_wbank_chk
       write_target_pending = commit_pending[TGT_AUX];
     end
   end
+
+  // Bank the beamformer reads for the beam being written, and the elements of the beat
+  always_comb begin
+    if (32'(loader_tables_wr_beam) < N_USER) begin
+      write_active_bank = comb_wbank_bank[loader_tables_wr_beam];
+    end else begin
+      write_active_bank = comb_wbank_bank[N_USER];
+    end
+  end
+
+  assign beat_mask = ROW_W'({AXI_DATA_W{1'b1}}) << (AXI_DATA_W * loader_tables_wr_group);
 
   // Reset and clearing sweep
   a_sweep_length :
@@ -284,6 +305,19 @@ module dln_wbank_chk
   a_shadow_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    loader_tables_wr_en |-> !write_target_pending);
+  // Table writes: the sweep clears whole words, a beat writes its own four
+  // elements and nothing else, and only in the shadow half
+  a_sweep_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !wbank_init_done |-> table_wr_mask == '1 && table_wr_data == '0);
+  a_beat_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wbank_init_done && loader_tables_wr_en && !loader_tables_wr_cal |->
+                   table_wr_mask == beat_mask);
+  a_beat_shadow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wbank_init_done && loader_tables_wr_en && !loader_tables_wr_cal |->
+                   table_wr_addr[SLOT_W] != write_active_bank);
   a_mask_never_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !loader_commit_open[N_TGT-1]);
   a_cal_applied :
