@@ -19,7 +19,9 @@ unit tests only: they assume that unit testbench's start-up, and the solver's de
 check fired in the first rounds after reset at the top level, which has not been analysed
 yet. ``make test`` runs them all and ends with a pass and fail count.
 Tests that fail and are kept as known issues are listed in ``dv/known_issues.list`` and
-in the README.
+in the README. The RAM wrappers are checked on their own, as flops and as tiles of the
+macro simulation models, with random reads, writes and write masks (``make ram-check``,
+which ``make synth`` also runs).
 
 Testbench models
 ----------------

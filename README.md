@@ -51,10 +51,10 @@ make lint elab test
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs the Yosys
 structural check, and `make test` runs every unit and top-level test and ends with a pass
 and fail count. `make proto` regenerates the prototype table, and `make synth` runs the
-unit synthesis and timing. The tests need Verilator 5, slang, Yosys, Python 3 with NumPy
-and SciPy. The documents are in `doc/`: the interface specification, the
-microarchitecture, the filter bank design, the design review and the verification plan.
-The C register header is `sw/dln_regs.h`.
+RAM wrapper check (`make ram-check`) and the unit synthesis and timing. The tests need
+Verilator 5, slang, Yosys, Python 3 with NumPy and SciPy. The documents are in `doc/`: the
+interface specification, the microarchitecture, the filter bank design, the design review
+and the verification plan. The C register header is `sw/dln_regs.h`.
 
 ## Measured results
 
@@ -74,7 +74,11 @@ Each figure is printed by the named test as a `MEASURE` line when `make test` ru
 | Re-convergence after an auxiliary-set switch, below the optimum | within 3 dB after 256 updates | 2.0 to 3.0 dB after 150 to 198 updates | not run | `make top TEST=adp_auxswitch` |
 
 Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
-(`make synth`, large build, one channel of each repeated unit, no wire parasitics):
+(`make synth`, large build, one channel of each repeated unit, no wire parasitics). The
+weight bank is synthesized whole in both builds (`make synth SYNTH_UNITS="wbank wbank_small"`),
+with its beam weight tables in register-file macros, and its cell count leaves out the
+macros. The wbank rows were timed with buffered input ports, and the other rows come from
+an earlier run without that step.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
@@ -84,7 +88,8 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
 | comb control | 20,959 | 597 ps |
 | canc (one beam) | 88,565 | 566 ps |
 | sfb (one beam) | 59,206 | 162 ps |
-| wbank (reduced) | 95,848 | 381 ps |
+| wbank, large build (weight tables: 552 fakeregfile_32x46 macros, 45,492 um2) | 52,019 | 239 ps |
+| wbank, small build (weight tables: 72 fakeregfile_32x46 macros, 5,934 um2) | 20,131 | 505 ps |
 | snap | 11,998 | 824 ps |
 | qrd (without its cell array) | 42,869 | -188 ps |
 | qrd boundary and internal cells | 66,342 and 109,079 | 760 ps and 827 ps |
@@ -94,8 +99,6 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
 - The solver's back-substitution misses the 2170 ps clock by 188 ps at the slow corner
   (`make synth`). The path runs from the row index through the operand selection into the
   partial-product multiply in one stage, and needs one more register stage there.
-- The beam weight tables are 32 x 128-bit RAMs, exactly at the 4,096-bit limit below which
-  arrays stay as flops, so the large build carries about 4 million cells of table flops.
 - Masking an element while a beam's canceller is converged lowers that beam's SINR by 16 to
   22 dB until the next post (up to 64 rounds), because mask commits do not reset
   adaptation (`make top TEST=adp_mask`).
