@@ -116,5 +116,4 @@ module dln_ram_sp
 `endif
   end
 
-
 endmodule
