@@ -13,10 +13,16 @@ VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
                 --x-assign unique --x-initial unique -j $(JOBS) \
                 -CFLAGS "-O1" -Idv/common
 
+# Line, branch and cover-point instrumentation (make coverage sets it)
+COVERAGE    ?=
+ifneq ($(COVERAGE),)
+VL_SIM_FLAGS += --coverage-line --coverage-user
+endif
+
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS   := $(sort $(basename $(notdir $(wildcard dv/top/tests/*.cfg))))
 
-.PHONY: all lint elab test unit top proto synth ram-check clean FORCE
+.PHONY: all lint elab test coverage unit top proto synth ram-check clean FORCE
 
 CFG         ?= large
 TEST        ?= smoke
@@ -86,6 +92,10 @@ top:
 
 test:
 	bash scripts/run_tests.sh
+
+# The same suite on instrumented builds, then the RTL coverage report
+coverage:
+	JOBS=$(JOBS) bash scripts/coverage.sh $(BUILD)/coverage
 
 clean:
 	rm -rf $(BUILD)

@@ -17,11 +17,21 @@ run_one() {
   IFS=: read -r kind cfg test seed <<< "$id"
   local log="$logs/${id//:/_}.log"
   local status=0
+  local data="$build/top-$cfg/$test/coverage.dat"
+  [ "$kind" = unit ] && data="$build/unit-$cfg/coverage.dat"
+  rm -f "$data" "$logs/${id//:/_}.dat"
+  local start=$SECONDS
   if [ "$kind" = unit ]; then
     make --no-print-directory "unit-$cfg" BUILD="$build" > "$log" 2>&1 || status=$?
   else
     make --no-print-directory top CFG="$cfg" TEST="$test" SEED="$seed" BUILD="$build" > "$log" 2>&1 || status=$?
   fi
+
+  # Keep an instrumented run's coverage data under the test id
+  if [ -n "${COVERAGE:-}" ] && [ -f "$data" ]; then
+    mv "$data" "$logs/${id//:/_}.dat"
+  fi
+  echo "$((SECONDS - start))" > "$log.seconds"
   echo "$status" > "$log.rc"
 }
 export -f run_one
