@@ -80,4 +80,49 @@ module dln_port_chk
   ))
   else dln_report::error("a handshake output is unknown");
 
+  // Test plan cover points
+  dln_pkg::dln_beam_user_t [N_USER-1:0] beam_user;
+  logic                    [N_USER-1:0] beam_disc;
+  logic                    [N_USER-1:0] beam_trans;
+
+  for (genvar b = 0; b < N_USER; b++) begin : g_user
+    assign beam_user[b]  = beam.tuser[b][dln_pkg::BEAM_USER_W-1:0];
+    assign beam_disc[b]  = beam_user[b].disc;
+    assign beam_trans[b] = beam_user[b].trans;
+  end
+
+  c_beam_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      (beam.tvalid[N_USER-1:0] & ~beam.tready[N_USER-1:0]) != '0);
+
+  c_beam_disc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      (beam.tvalid[N_USER-1:0] & beam.tready[N_USER-1:0] & beam_disc) != '0);
+
+  c_beam_trans :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      (beam.tvalid[N_USER-1:0] & beam.tready[N_USER-1:0] & beam_trans) != '0);
+
+  c_axi_slverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      axi.bvalid && axi.bready && axi.bresp == dln_pkg::AXI_RESP_SLVERR);
+
+  c_axi_decerr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      axi.bvalid && axi.bready && axi.bresp == dln_pkg::AXI_RESP_DECERR);
+
+  c_axi_read_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      axi.rvalid && axi.rready && axi.rlast && axi.rresp == dln_pkg::AXI_RESP_SLVERR);
+
+  c_apb_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      apb.psel && apb.penable && apb.pready && apb.pwrite && apb.pslverr);
+
+  // Sample the reset itself, so no disable here
+  c_reset_in_traffic :
+  cover property (@(posedge clk_i) checks_on && rst_ni === 1'b0 && $past(
+      rst_ni === 1'b1 && beam.tvalid[N_USER-1:0] != '0
+  ));
+
 endmodule

@@ -77,4 +77,12 @@ module dln_canc_chk
     (canc_wbank_sat != '0) |-> canc_sfb_side.valid)
   else $error("canc: saturation reported on an invalid frame");
 
+  // Test plan cover points
+  c_flip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) canc_qrd_flip != '0);
+  c_zero_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (zero_flag_q & ~$past(zero_flag_q)) != '0);
+  c_zero_cleared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (~zero_flag_q & $past(zero_flag_q)) != '0);
+
 endmodule

@@ -60,4 +60,13 @@ module dln_comb_chk
     (comb_wbank_sat != '0) |-> comb_canc_side.valid)
   else $error("comb: saturation reported on an invalid frame");
 
+  // Test plan cover points
+  c_beam_switch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) comb_wbank_applied[N_USER-1:0] != '0);
+  c_aux_switch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) comb_snap_aux_switch);
+  c_beam_and_aux_switch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      comb_wbank_applied[N_USER] && comb_wbank_applied[N_USER-1:0] != '0);
+
 endmodule

@@ -126,4 +126,14 @@ module dln_ingress_chk
       live
   ));
 
+  // Test plan cover points
+  c_release :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_release);
+  c_resync_running :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sync_take && live);
+  c_cal_applied :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_cal_applied);
+  c_mask_applied :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_mask_applied);
+
 endmodule

@@ -180,4 +180,14 @@ module dln_qrd_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       qrd_canc_wr_en |-> !flip_wait[qrd_canc_wr_beam]);
 
+  // Test plan cover points
+  c_post :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) qrd_canc_post_en);
+  c_post_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) qrd_canc_post_en && qrd_canc_post_mask != '1);
+  c_fault :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) beam_fault != '0);
+  c_reset_in_window :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (wbank_qrd_reset & window_active) != '0);
+
 endmodule

@@ -157,4 +157,10 @@ module dln_snap_chk
     $error("snap checker assumes a 1024-cycle round");
   end
 
+  // Test plan cover points
+  c_skip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) snap_qrd_issue.skip);
+  c_restart :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) snap_qrd_reset != '0);
+
 endmodule

@@ -75,7 +75,21 @@ module dln_wbank_chk
 
     input logic [ SLOT_W:0] table_wr_addr,
     input logic [ROW_W-1:0] table_wr_mask,
-    input logic [ROW_W-1:0] table_wr_data
+    input logic [ROW_W-1:0] table_wr_data,
+
+    input logic                                    regfile_commit_req,
+    input logic                                    regfile_cancel_req,
+    input dln_code_e                               commit_regfile_code,
+    input dln_code_e                               commit_regfile_cancel_code,
+    input logic                                    commit_regfile_sync_cancel,
+    input logic                       [N_ELEM-1:0] ingress_wbank_gap,
+    input logic                       [N_ELEM-1:0] ingress_wbank_underrun,
+    input logic                       [N_ELEM-1:0] ingress_wbank_overrun,
+    input logic                       [N_ELEM-1:0] ingress_wbank_link_drop,
+    input logic                       [N_BEAM-1:0] comb_wbank_sat,
+    input logic                       [N_USER-1:0] canc_wbank_sat,
+    input logic                       [N_USER-1:0] snap_wbank_skip,
+    input dln_qrd_pkg::dln_qrd_stat_t [N_USER-1:0] qrd_wbank_stat
 );
 
   localparam int unsigned TGT_AUX = N_USER;
@@ -352,5 +366,81 @@ module dln_wbank_chk
 
   a_irq_reset :
   assert property (@(posedge clk_i) started_q && !rst_ni |-> !irq_o);
+
+  // Test plan cover points
+  logic [N_USER-1:0] solver_post;
+  logic [N_USER-1:0] solver_held;
+  logic [N_USER-1:0] solver_fault;
+
+  for (genvar u = 0; u < N_USER; u++) begin : g_solver
+    assign solver_post[u]  = qrd_wbank_stat[u].post_event;
+    assign solver_held[u]  = qrd_wbank_stat[u].held_event;
+    assign solver_fault[u] = qrd_wbank_stat[u].fault_event;
+  end
+
+  c_refuse_no_time :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      regfile_commit_req && commit_regfile_code == CODE_NO_TIME);
+  c_refuse_no_target :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      regfile_commit_req && commit_regfile_code == CODE_NO_TARGET);
+  c_refuse_unaligned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      regfile_commit_req && commit_regfile_code == CODE_UNALIGNED);
+  c_refuse_late :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      regfile_commit_req && commit_regfile_code == CODE_LATE);
+  c_refuse_pending :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      regfile_commit_req && commit_regfile_code == CODE_PENDING);
+  c_refuse_axi_open :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      regfile_commit_req && commit_regfile_code == CODE_AXI_OPEN);
+
+  c_commit_beam_and_aux :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_accept[TGT_AUX] && commit_accept[N_USER-1:0] != '0);
+  c_commit_cal :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_accept[TGT_CAL]);
+  c_commit_mask :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_accept[N_TGT-1]);
+
+  c_cancel_ok :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      regfile_cancel_req && commit_regfile_cancel_code == CODE_CANCEL_OK);
+  c_cancel_late :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      regfile_cancel_req && commit_regfile_cancel_code == CODE_CANCEL_LATE);
+  c_cancel_none :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      regfile_cancel_req && commit_regfile_cancel_code == CODE_CANCEL_NONE);
+  c_sync_cancel :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_regfile_sync_cancel);
+
+  c_cal_table_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      wbank_init_done && loader_tables_wr_en && loader_tables_wr_cal);
+
+  c_lane_gap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_gap != '0);
+  c_lane_link_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_link_drop != '0);
+  c_lane_underrun :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_underrun != '0);
+  c_lane_overrun :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_overrun != '0);
+
+  c_comb_saturation :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) comb_wbank_sat != '0);
+  c_canc_saturation :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) canc_wbank_sat != '0);
+  c_snapshot_skip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) snap_wbank_skip != '0);
+  c_solver_post :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solver_post != '0);
+  c_solver_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solver_held != '0);
+  c_solver_fault :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) solver_fault != '0);
 
 endmodule
