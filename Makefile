@@ -16,7 +16,7 @@ VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 # Line, branch and cover-point instrumentation (make coverage sets it)
 COVERAGE    ?=
 ifneq ($(COVERAGE),)
-VL_SIM_FLAGS += --coverage-line --coverage-user
+VL_SIM_FLAGS += --coverage-line --coverage-user dv/coverage/dln_cov.vlt
 endif
 
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))

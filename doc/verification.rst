@@ -169,3 +169,82 @@ Planned cases
 * A directed CORDIC overflow at the top level, to drive ``SOLVER_STATUS.FAULT`` and its
   interrupt.
 * The adaptive tests on the small build, other than ``adp_converge``, and more seeds.
+
+Coverage
+--------
+
+``make coverage`` runs the same suite as ``make test`` (every unit test and every line of
+``dv/top/tests.list``, with the same pass and fail rules and the same known issues) on
+builds instrumented with Verilator's ``--coverage-line`` and ``--coverage-user``, in the
+``coverage`` folder of the build directory. Because it is a superset of ``make test``, CI
+can run it in place of ``make test``. Only the RTL is instrumented for lines and branches
+(``dv/coverage/dln_cov.vlt``), while the cover properties of the checkers are kept. A test
+that fails and is not a known issue fails the target, and only passing tests contribute
+coverage data. The data of every test are merged with ``verilator_coverage``, and
+``scripts/coverage_report.py`` prints the figures of each ``rtl/*.sv`` file and of the
+whole RTL. The target fails below 90% of lines or 90% of branches.
+
+The figures are Verilator's own. A line point is a statement block, each arm of an
+``if``/``else`` and each ``case`` item. A branch point is one arm of a conditional
+operator, or the implicit ``else`` of an ``if`` that has none (the arm that is taken when
+the condition is false). A point counts once, whichever instances, builds and tests
+reached it. The annotated sources in ``coverage/annotate`` of the build directory mark each
+point that no test reached.
+
+You can exclude a point only through ``dv/coverage/exclusions.txt``, one rule a line with
+the file, the kind of point, a text on the point's source line and the reason. A rule
+that no longer matches any point fails the report, so a stale rule cannot hide new code.
+
+Every cover property and covergroup in the bound checkers and in ``dv/top`` is reported.
+A cover point that no passing test reaches fails the target unless it is listed, with its
+reason, in ``dv/coverage/cover_known.txt``. The cover points stand for these cases of the
+test plan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover points
+     - Cases
+   * - Port checker (``dv/top``)
+     - ``c_beam_stall``, ``c_beam_disc``, ``c_beam_trans``, ``c_axi_slverr``,
+       ``c_axi_decerr``, ``c_axi_read_refused``, ``c_apb_refused``, ``c_reset_in_traffic``
+     - Modem stalls, ``DISC`` and ``TRANS`` on delivered beats, loader refusals and reads,
+       a refused commit write, reset with beams running
+   * - Weight bank
+     - ``c_refuse_no_time``, ``c_refuse_no_target``, ``c_refuse_unaligned``,
+       ``c_refuse_late``, ``c_refuse_pending``, ``c_refuse_axi_open``
+     - Each commit refusal code
+   * - Weight bank
+     - ``c_commit_beam_and_aux``, ``c_commit_cal``, ``c_commit_mask``,
+       ``c_cal_table_write``
+     - Re-point of a beam with the auxiliary set, calibration and mask commits, a
+       calibration load
+   * - Weight bank
+     - ``c_cancel_ok``, ``c_cancel_late``, ``c_cancel_none``, ``c_sync_cancel``
+     - Each cancel outcome, pending commits cancelled by a re-sync
+   * - Weight bank
+     - ``c_lane_gap``, ``c_lane_link_drop``, ``c_lane_underrun``, ``c_lane_overrun``
+     - Each lane error counter
+   * - Weight bank
+     - ``c_comb_saturation``, ``c_canc_saturation``, ``c_snapshot_skip``,
+       ``c_solver_post``, ``c_solver_held``, ``c_solver_fault``
+     - Saturating burst, skipped snapshots, posts, held subbands, a solver fault
+   * - Ingress
+     - ``c_release``, ``c_resync_running``, ``c_cal_applied``, ``c_mask_applied``
+     - Alignment, re-sync while running, calibration and mask applied on their sample
+   * - Beamformer
+     - ``c_beam_switch``, ``c_aux_switch``, ``c_beam_and_aux_switch``
+     - Weight switches of a beam, of the auxiliary set and of both on one frame
+   * - Canceller
+     - ``c_flip``, ``c_zero_set``, ``c_zero_cleared``
+     - Posted weights applied, zeroing after a reset and its release by a later post
+   * - Synthesis bank
+     - ``c_room_drop``, ``c_ended_drop``, ``c_full``
+     - Blocks dropped for room and at a re-sync, a full skid buffer
+   * - Solver (unit test)
+     - ``c_post``, ``c_post_held``, ``c_fault``, ``c_reset_in_window``
+     - Posts, a post with held subbands, a CORDIC fault, a reset inside the capture window
+   * - Snapshot unit (unit test)
+     - ``c_skip``, ``c_restart``
+     - Skipped snapshots, a beam restart

@@ -134,7 +134,7 @@ def main():
         figure[0] += count > 0
     total = {kind: [0, 0] for kind in KINDS}
     print()
-    print(f"{'file':34} {'lines':>16} {'branches':>16} {'excluded':>9}")
+    print(f"{'file':34} {'lines':>18} {'branches':>18} {'excluded':>9}")
     for path in sorted(hits):
         row = [path.ljust(34)]
         for kind in KINDS:
