@@ -163,11 +163,11 @@ discards beats until its next marked beat. After release a lane writes and pops 
 per cycle, so its FIFO level stays at the skew it was released with.
 
 After release, a cycle without a beat on an enabled lane is a gap. The lane writes a zero
-in that sample's slot, so the lane never slips in time, and counts the gap. A run of gaps
-that reaches ``LINK_DROP_CYCLES`` counts one link drop, and the lane goes on carrying
-zeros until beats return. An empty FIFO at a pop counts an underrun and yields a zero. A
-beat that arrives at a full FIFO counts an overrun and is dropped. Marked beats after
-release are ordinary beats.
+in that sample's slot and counts the gap, so a beat that is lost never moves the lane in
+time. A run of gaps that reaches ``LINK_DROP_CYCLES`` counts one link drop, and the lane
+goes on carrying zeros until beats return. A beat that comes late rather than never does
+move the lane, because its slot already holds a gap zero and every later beat lands one
+slot late. The slip check below detects this.
 
 A new pulse on ``sync_i`` while running realigns every lane. From the pulse the ingress
 emits zero samples. The frame in progress at the pulse is completed with zeros and keeps
@@ -180,6 +180,107 @@ Gaps and link drops are counted when the gap's slot is popped, and only while th
 base runs. A gap between a lane's marked beat and the release is therefore counted at the
 release. Before the first release ``TIME`` reads zero. During a realignment it keeps
 counting with ``STATUS.RUNNING`` low.
+
+Slip check
+~~~~~~~~~~
+
+The lane transport keeps marking beats after release, one every P samples, where P is
+the period set by ``LANE_MARK_PERIOD`` and sampled at each sync pulse. While P is 0 the
+check is off and nothing below is counted. Each enabled lane counts its FIFO writes from
+its own marked beat, and the entry written P writes after it is the lane's expected slot.
+Because every lane starts from the beat with time ``SYNC_TIME``, the expected slots of an
+in-time lane hold the samples with times ``SYNC_TIME + k P``. The check runs on every
+entry written from the release cycle until the next sync pulse. No expected slot can fall
+before the release, because a lane holds at most 32 entries then and P is at least 64.
+
+Each lane is in one of three states:
+
+* Met. The lane's last expected slot held a marked beat, or the lane has just taken a
+  marked beat as its new reference (at the release, or at a counted slip).
+* Missed. The last expected slot held a gap.
+* Owed. An expected slot held a real unmarked beat, and no marked beat has come since.
+
+A lane is met at the release. Each written entry is judged as follows, and the next
+expected slot is P writes after the last expected slot unless the table says the lane
+takes a new reference, in which case it is P writes after that marked beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry written
+     - Lane state
+     - Counted
+     - Next state
+   * - Marked beat in the expected slot
+     - any
+     - nothing
+     - met
+   * - Real unmarked beat in the expected slot
+     - any
+     - underrun
+     - owed
+   * - Gap in the expected slot
+     - met or missed
+     - missed mark
+     - missed
+   * - Gap in the expected slot
+     - owed
+     - missed mark
+     - owed
+   * - Marked beat outside the expected slot
+     - owed
+     - nothing
+     - met, new reference
+   * - Marked beat fewer than P/2 writes after the last expected slot
+     - missed
+     - underrun
+     - met, new reference
+   * - Any other marked beat outside the expected slot
+     - met or missed
+     - overrun
+     - met, new reference
+   * - Unmarked beat or gap outside the expected slot
+     - any
+     - nothing
+     - unchanged
+
+A marked beat that comes d samples late therefore counts one underrun, either at the
+expected slot (which then holds the real beat d samples before the mark) or, if that slot
+held a gap and d is less than P/2, at the marked beat itself. A marked beat that comes d
+samples early (the lane skipped d samples) counts one overrun. Because the lane takes the
+counted marked beat as its new reference, every slip is counted once and a second slip
+is counted again. A gap in the expected slot decides nothing: the lane counts a missed
+mark and checks the next mark. An expected slot that holds a real unmarked beat counts
+one underrun every period until a marked beat comes.
+
+An underrun increments the lane's ``UNDERRUNS`` counter and an overrun its ``OVERRUNS``
+counter, and both set ``IRQ_STATUS.LANE_ERR``. A missed mark increments
+``MISSED_MARKS`` and sets no interrupt. All three are counted in the cycle in which the
+entry is written, which is up to 31 cycles before its sample is popped. After an
+underrun or overrun the lane keeps running with its samples off in time, and the block
+never realigns on its own, so firmware must re-sync.
+
+The following cases follow from these rules:
+
+* A marked beat that falls in a link drop is lost like every other beat of the drop. Each
+  expected slot inside the drop counts a missed mark, and the drop also counts its gaps
+  and its link drop. If the beats return in time, the next marked beat meets its slot. If
+  they return late, the late marked beat is counted as in the table.
+* A sync pulse stops the check in its own cycle. A marked beat or an expected slot in the
+  cycle of the pulse, or at any time until the next release, counts nothing (beats
+  accepted in the pulse cycle are discarded anyway). At the release every lane is met
+  again and its expected slots start from its new marked beat, with the period sampled
+  at the pulse.
+* A lane that is disabled in ``LANE_EN`` at the pulse is not checked and counts nothing. A
+  masked element is checked like any other, because the mask only zeroes its samples.
+* Marked beats written between a lane's own marked beat and the release are not checked.
+
+The period also protects the alignment. If a sync pulse falls between two lanes' copies
+of one marked beat, the late lane aligns on that beat while the other lanes wait for the
+next one. Because P is at least 64, the late lane's FIFO fills first, which counts an
+overrun, sets ``IRQ_STATUS.ALIGN_FAIL`` and restarts alignment on the next marks, so the
+lanes are never released one period apart. This needs the transport to mark beats at
+least 64 samples apart whenever marks are sent more than once.
 
 Sample time, frames and generations
 -----------------------------------
@@ -806,12 +907,12 @@ saturate at all ones and clear on read.
      - ``UNDERRUNS[e]``
      - RC
      - 0
-     - Underruns on lane ``e``
+     - Late marked beats on lane ``e`` after release (see Slip check)
    * - 0x208 + 16 e
      - ``OVERRUNS[e]``
      - RC
      - 0
-     - Overruns on lane ``e``, before or after release
+     - Full FIFOs on lane ``e`` before release, and early marked beats after release
    * - 0x20C + 16 e
      - ``LINK_DROPS[e]``
      - RC
