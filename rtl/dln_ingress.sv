@@ -18,6 +18,7 @@ module dln_ingress
     input logic      [TIME_W-1:0]             wbank_ingress_sync_time,
     input logic      [N_ELEM-1:0]             wbank_ingress_lane_en,
     input logic      [      15:0]             wbank_ingress_link_drop_cycles,
+    input logic      [      15:0]             wbank_ingress_mark_period,
     input dln_wgt_t  [       1:0][N_ELEM-1:0] wbank_ingress_cal,
     input dln_pend_t                          wbank_ingress_pend_cal,
     input dln_pend_t                          wbank_ingress_pend_mask,
@@ -36,11 +37,14 @@ module dln_ingress
     output logic          [N_ELEM-1:0] ingress_wbank_gap,
     output logic          [N_ELEM-1:0] ingress_wbank_underrun,
     output logic          [N_ELEM-1:0] ingress_wbank_overrun,
-    output logic          [N_ELEM-1:0] ingress_wbank_link_drop
+    output logic          [N_ELEM-1:0] ingress_wbank_link_drop,
+    output logic          [N_ELEM-1:0] ingress_wbank_missed_mark
 );
 
   localparam int unsigned FIFO_DEPTH = 32;
   localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(N_SLOT - 1);
+  localparam int unsigned MARK_PHASE_W = 15;
+  localparam logic [MARK_PHASE_W-1:0] MARK_MASK_MIN = MARK_PHASE_W'(63);
 
   typedef enum logic [2:0] {
     ALIGN_IDLE,
@@ -50,54 +54,64 @@ module dln_ingress
     ALIGN_RUN
   } align_state_e;
 
-  align_state_e                state_q;
-  align_state_e                state_d;
-  logic                        sync_take;
-  logic                        restart;
-  logic                        flush;
-  logic                        search;
-  logic                        read;
-  logic                        live;
-  logic                        emit;
-  logic                        frame_open;
-  logic                        all_marked;
-  logic                        release_d;
-  logic                        release_q;
-  logic         [  N_ELEM-1:0] lane_en_q;
+  align_state_e                    state_q;
+  align_state_e                    state_d;
+  logic                            sync_take;
+  logic                            restart;
+  logic                            flush;
+  logic                            search;
+  logic                            read;
+  logic                            live;
+  logic                            emit;
+  logic                            frame_open;
+  logic                            all_marked;
+  logic                            release_d;
+  logic                            release_q;
+  logic         [      N_ELEM-1:0] lane_en_q;
+  logic         [            15:0] mark_smear_1;
+  logic         [            15:0] mark_smear_2;
+  logic         [            15:0] mark_smear_3;
+  logic         [            15:0] mark_smear;
+  logic         [MARK_PHASE_W-1:0] mark_mask_d;
+  logic         [MARK_PHASE_W-1:0] mark_mask_q;
+  logic                            mark_on_q;
+  logic                            mark_check;
 
-  logic         [  N_ELEM-1:0] lane_marked;
-  logic         [  N_ELEM-1:0] lane_overrun;
-  dln_cpx_t     [  N_ELEM-1:0] lane_sample_p0;
-  logic         [  N_ELEM-1:0] lane_sample_ok_p0;
-  logic         [  N_ELEM-1:0] lane_gap_p0;
-  logic         [  N_ELEM-1:0] lane_underrun_p0;
-  logic         [  N_ELEM-1:0] lane_link_drop_p0;
+  logic         [      N_ELEM-1:0] lane_marked;
+  logic         [      N_ELEM-1:0] lane_overrun;
+  dln_cpx_t     [      N_ELEM-1:0] lane_sample_p0;
+  logic         [      N_ELEM-1:0] lane_sample_ok_p0;
+  logic         [      N_ELEM-1:0] lane_gap_p0;
+  logic         [      N_ELEM-1:0] lane_link_drop_p0;
+  logic         [      N_ELEM-1:0] lane_underrun;
+  logic         [      N_ELEM-1:0] lane_slip_overrun;
+  logic         [      N_ELEM-1:0] lane_missed_mark;
 
-  logic         [  SLOT_W-1:0] slot_q;
-  logic         [  TIME_W-1:0] tag_q;
-  logic         [   GEN_W-1:0] gen_q;
-  logic         [  TIME_W/2:0] tag_step_low_q;
-  logic         [TIME_W/2-1:0] tag_step_high_q;
-  logic                        frame_valid_q;
-  logic                        started_q;
-  logic         [  TIME_W-1:0] now_p0;
-  dln_side_t                   side_p0;
-  dln_side_t                   side_p1;
-  dln_side_t                   side_p2;
-  dln_side_t                   side_p3;
-  dln_side_t                   side_p4;
+  logic         [      SLOT_W-1:0] slot_q;
+  logic         [      TIME_W-1:0] tag_q;
+  logic         [       GEN_W-1:0] gen_q;
+  logic         [      TIME_W/2:0] tag_step_low_q;
+  logic         [    TIME_W/2-1:0] tag_step_high_q;
+  logic                            frame_valid_q;
+  logic                            started_q;
+  logic         [      TIME_W-1:0] now_p0;
+  dln_side_t                       side_p0;
+  dln_side_t                       side_p1;
+  dln_side_t                       side_p2;
+  dln_side_t                       side_p3;
+  dln_side_t                       side_p4;
 
-  logic                        cal_hit;
-  logic                        mask_hit;
-  logic                        cal_sel_q;
-  logic                        cal_applied_q;
-  logic                        mask_applied_q;
-  logic         [  N_ELEM-1:0] mask_active_q;
-  logic                        bank_p0;
-  logic                        bank_p1;
-  logic         [  N_ELEM-1:0] mask_p0;
-  logic         [  N_ELEM-1:0] zero_p0;
-  logic                        unused_inputs;
+  logic                            cal_hit;
+  logic                            mask_hit;
+  logic                            cal_sel_q;
+  logic                            cal_applied_q;
+  logic                            mask_applied_q;
+  logic         [      N_ELEM-1:0] mask_active_q;
+  logic                            bank_p0;
+  logic                            bank_p1;
+  logic         [      N_ELEM-1:0] mask_p0;
+  logic         [      N_ELEM-1:0] zero_p0;
+  logic                            unused_inputs;
 
   // Decode the alignment state
   assign sync_take  = sync_i & init_done_i;
@@ -155,10 +169,32 @@ module dln_ingress
     end
   end
 
+  // Round the mark period down to a power of two, at least 64, as a phase mask
+  assign mark_smear_1 = wbank_ingress_mark_period | (wbank_ingress_mark_period >> 1);
+  assign mark_smear_2 = mark_smear_1 | (mark_smear_1 >> 2);
+  assign mark_smear_3 = mark_smear_2 | (mark_smear_2 >> 4);
+  assign mark_smear   = mark_smear_3 | (mark_smear_3 >> 8);
+  assign mark_mask_d  = mark_smear[15:1] | MARK_MASK_MIN;
+
+  // Sample the mark period at the pulse
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_on_q   <= 1'b0;
+      mark_mask_q <= MARK_MASK_MIN;
+    end else if (sync_take) begin
+      mark_on_q   <= (wbank_ingress_mark_period != '0);
+      mark_mask_q <= mark_mask_d;
+    end
+  end
+
+  // Check marks from the release cycle until the next pulse
+  assign mark_check = emit & mark_on_q;
+
   // Lanes
   for (genvar e = 0; e < N_ELEM; e++) begin : g_lane
     dln_ingress_lane #(
-        .FIFO_DEPTH(FIFO_DEPTH)
+        .FIFO_DEPTH  (FIFO_DEPTH),
+        .MARK_PHASE_W(MARK_PHASE_W)
     ) u_lane (
         .clk_i                      (clk_i),
         .rst_ni                     (rst_ni),
@@ -172,14 +208,18 @@ module dln_ingress
         .align_lane_search          (search),
         .align_lane_read            (read),
         .align_lane_emit            (emit),
+        .align_lane_check           (mark_check),
+        .align_lane_mark_mask       (mark_mask_q),
         .wbank_lane_link_drop_cycles(wbank_ingress_link_drop_cycles),
         .lane_align_marked          (lane_marked[e]),
         .lane_align_overrun         (lane_overrun[e]),
         .lane_cal_sample_p0         (lane_sample_p0[e]),
         .lane_cal_sample_ok_p0      (lane_sample_ok_p0[e]),
         .lane_wbank_gap_p0          (lane_gap_p0[e]),
-        .lane_wbank_underrun_p0     (lane_underrun_p0[e]),
-        .lane_wbank_link_drop_p0    (lane_link_drop_p0[e])
+        .lane_wbank_link_drop_p0    (lane_link_drop_p0[e]),
+        .lane_wbank_underrun        (lane_underrun[e]),
+        .lane_wbank_overrun         (lane_slip_overrun[e]),
+        .lane_wbank_missed_mark     (lane_missed_mark[e])
     );
   end
 
@@ -287,8 +327,10 @@ module dln_ingress
 
   assign ingress_afb_side = side_p4;
 
-  // The commit controller keeps the epochs, and SYNC_TIME bits 3:0 always read as zero
+  // The commit controller keeps the epochs, SYNC_TIME bits 3:0 read as zero, and bit 0 of the
+  // smeared period lies below the phase mask
   assign unused_inputs = ^{
+    mark_smear[0],
     wbank_ingress_sync_time[SLOT_W-1:0],
     wbank_ingress_pend_cal.epoch,
     wbank_ingress_pend_mask.epoch
@@ -307,8 +349,9 @@ module dln_ingress
   assign ingress_wbank_mask_applied = mask_applied_q;
   assign ingress_wbank_mask_active = mask_active_q;
   assign ingress_wbank_gap = lane_gap_p0;
-  assign ingress_wbank_underrun = lane_underrun_p0;
-  assign ingress_wbank_overrun = lane_overrun;
+  assign ingress_wbank_underrun = lane_underrun;
+  assign ingress_wbank_overrun = lane_overrun | lane_slip_overrun;
   assign ingress_wbank_link_drop = lane_link_drop_p0;
+  assign ingress_wbank_missed_mark = lane_missed_mark;
 
 endmodule

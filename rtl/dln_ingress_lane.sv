@@ -3,7 +3,8 @@
 module dln_ingress_lane
   import dln_pkg::*;
 #(
-    parameter int unsigned FIFO_DEPTH = 32
+    parameter int unsigned FIFO_DEPTH   = 32,
+    parameter int unsigned MARK_PHASE_W = 15
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,47 +15,65 @@ module dln_ingress_lane
     input  logic [ELEM_DATA_W-1:0] s_axis_tdata,
     input  logic                   s_axis_tuser,
 
-    input logic        align_lane_enable,
-    input logic        align_lane_flush,
-    input logic        align_lane_search,
-    input logic        align_lane_read,
-    input logic        align_lane_emit,
-    input logic [15:0] wbank_lane_link_drop_cycles,
+    input logic                    align_lane_enable,
+    input logic                    align_lane_flush,
+    input logic                    align_lane_search,
+    input logic                    align_lane_read,
+    input logic                    align_lane_emit,
+    input logic                    align_lane_check,
+    input logic [MARK_PHASE_W-1:0] align_lane_mark_mask,
+    input logic [            15:0] wbank_lane_link_drop_cycles,
 
     output logic     lane_align_marked,
     output logic     lane_align_overrun,
     output dln_cpx_t lane_cal_sample_p0,
     output logic     lane_cal_sample_ok_p0,
     output logic     lane_wbank_gap_p0,
-    output logic     lane_wbank_underrun_p0,
-    output logic     lane_wbank_link_drop_p0
+    output logic     lane_wbank_link_drop_p0,
+    output logic     lane_wbank_underrun,
+    output logic     lane_wbank_overrun,
+    output logic     lane_wbank_missed_mark
 );
 
   localparam int unsigned ENTRY_W = ELEM_DATA_W + 1;
   localparam int unsigned GAP_BIT = ELEM_DATA_W;
   localparam int unsigned RUN_W = 16;
 
-  logic               fifo_full;
-  logic               fifo_empty;
-  logic               fifo_wr;
-  logic               fifo_rd;
-  logic [ENTRY_W-1:0] fifo_wr_entry;
-  logic [ENTRY_W-1:0] fifo_rd_entry_p0;
+  typedef enum logic [1:0] {
+    MARK_MET,
+    MARK_MISSED,
+    MARK_OWED
+  } mark_state_e;
 
-  logic               beat_accept;
-  logic               mark_now;
-  logic               marked_q;
-  logic               write_req;
-  logic               read_req;
+  logic                           fifo_full;
+  logic                           fifo_empty;
+  logic                           fifo_wr;
+  logic                           fifo_rd;
+  logic        [     ENTRY_W-1:0] fifo_wr_entry;
+  logic        [     ENTRY_W-1:0] fifo_rd_entry_p0;
 
-  logic               read_valid_p0;
-  logic               underrun_p0;
-  logic               gap_p0;
+  logic                           beat_accept;
+  logic                           mark_now;
+  logic                           marked_q;
+  logic                           write_req;
+  logic                           read_req;
 
-  logic [  RUN_W-1:0] gap_run_q;
-  logic [    RUN_W:0] gap_run_next;
-  logic [  RUN_W-1:0] drop_limit;
-  logic               dropped_q;
+  logic                           read_valid_p0;
+  logic                           gap_p0;
+
+  logic        [MARK_PHASE_W-1:0] mark_phase_q;
+  mark_state_e                    mark_state_q;
+  mark_state_e                    mark_state_d;
+  logic                           beat_marked;
+  logic                           mark_check;
+  logic                           mark_slot;
+  logic                           mark_early_half;
+  logic                           mark_rebase;
+
+  logic        [       RUN_W-1:0] gap_run_q;
+  logic        [         RUN_W:0] gap_run_next;
+  logic        [       RUN_W-1:0] drop_limit;
+  logic                           dropped_q;
 
   // Hold off a beat only when full and not popped. The RAM is read a cycle ahead of the sample,
   // so a full FIFO frees a slot in the priming cycle and a lane can be released at a skew of 31.
@@ -102,10 +121,8 @@ module dln_ingress_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_p0 <= 1'b0;
-      underrun_p0   <= 1'b0;
     end else begin
       read_valid_p0 <= fifo_rd;
-      underrun_p0   <= read_req & fifo_empty;
     end
   end
 
@@ -113,7 +130,6 @@ module dln_ingress_lane
   assign lane_cal_sample_p0 = dln_cpx_t'(fifo_rd_entry_p0[ELEM_DATA_W-1:0]);
   assign lane_cal_sample_ok_p0 = read_valid_p0 & ~gap_p0;
   assign lane_wbank_gap_p0 = align_lane_emit & read_valid_p0 & gap_p0;
-  assign lane_wbank_underrun_p0 = align_lane_emit & underrun_p0;
 
   // Count one link drop per gap run, taking a limit of 0 as 1
   assign drop_limit = (wbank_lane_link_drop_cycles == '0) ? RUN_W'(1'b1) : wbank_lane_link_drop_cycles;
@@ -135,6 +151,61 @@ module dln_ingress_lane
     end else begin
       gap_run_q <= '0;
       dropped_q <= 1'b0;
+    end
+  end
+
+  // Judge each written entry against the expected mark slot
+  assign beat_marked = beat_accept & s_axis_tuser;
+  assign mark_check = align_lane_check & fifo_wr;
+  assign mark_slot = (mark_phase_q == '0);
+  assign mark_early_half = (mark_phase_q > (align_lane_mark_mask >> 1));
+
+  always_comb begin
+    mark_state_d           = mark_state_q;
+    lane_wbank_underrun    = 1'b0;
+    lane_wbank_overrun     = 1'b0;
+    lane_wbank_missed_mark = 1'b0;
+    if (mark_check) begin
+      if (mark_slot) begin
+        if (beat_marked) begin
+          mark_state_d = MARK_MET;
+        end else if (beat_accept) begin
+          lane_wbank_underrun = 1'b1;
+          mark_state_d        = MARK_OWED;
+        end else begin
+          lane_wbank_missed_mark = 1'b1;
+          if (mark_state_q != MARK_OWED) begin
+            mark_state_d = MARK_MISSED;
+          end
+        end
+      end else if (beat_marked) begin
+        mark_state_d = MARK_MET;
+        if (mark_state_q == MARK_MISSED && !mark_early_half) begin
+          lane_wbank_underrun = 1'b1;
+        end else if (mark_state_q != MARK_OWED) begin
+          lane_wbank_overrun = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count writes from the reference mark. A checked marked beat becomes the new reference,
+  // which leaves an in-time lane on its grid because its marks land on phase 0 anyway.
+  assign mark_rebase = mark_now | (mark_check & beat_marked);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_phase_q <= '0;
+      mark_state_q <= MARK_MET;
+    end else if (align_lane_flush) begin
+      mark_phase_q <= '0;
+      mark_state_q <= MARK_MET;
+    end else if (mark_rebase) begin
+      mark_phase_q <= MARK_PHASE_W'(1'b1);
+      mark_state_q <= MARK_MET;
+    end else if (fifo_wr) begin
+      mark_phase_q <= (mark_phase_q + MARK_PHASE_W'(1'b1)) & align_lane_mark_mask;
+      mark_state_q <= mark_state_d;
     end
   end
 

@@ -31,6 +31,7 @@ module dln_regfile
     input logic          [N_ELEM-1:0] ingress_wbank_underrun,
     input logic          [N_ELEM-1:0] ingress_wbank_overrun,
     input logic          [N_ELEM-1:0] ingress_wbank_link_drop,
+    input logic          [N_ELEM-1:0] ingress_wbank_missed_mark,
     input logic          [N_BEAM-1:0] comb_wbank_sat,
     input logic          [N_USER-1:0] canc_wbank_sat,
     input logic          [N_USER-1:0] sfb_wbank_drop,
@@ -54,6 +55,7 @@ module dln_regfile
     output logic [TIME_W-1:0]            wbank_ingress_sync_time,
     output logic [N_ELEM-1:0]            wbank_ingress_lane_en,
     output logic [      15:0]            wbank_ingress_link_drop_cycles,
+    output logic [      15:0]            wbank_ingress_mark_period,
     output logic [N_USER-1:0][N_AUX-1:0] wbank_canc_aux_sel,
     output logic [N_USER-1:0]            wbank_canc_bypass,
 
@@ -102,11 +104,13 @@ module dln_regfile
   logic                                                        held_hit;
   logic                                                        posts_hit;
   logic                                                        lane_hit;
+  logic                                                        missed_hit;
   logic      [           4:0]                                  adapt_index;
   logic      [           3:0]                                  comb_sat_index;
   logic      [           1:0]                                  user_index;
   logic      [           4:0]                                  lane_index;
   logic      [           1:0]                                  stat_index;
+  logic      [           4:0]                                  missed_index;
   logic                                                        mapped;
   logic      [APB_DATA_W-1:0]                                  read_data;
   logic                                                        write_error;
@@ -115,6 +119,7 @@ module dln_regfile
   logic      [    N_ELEM-1:0]                                  lane_en_q;
   logic      [    TIME_W-1:0]                                  sync_time_q;
   logic      [          15:0]                                  link_drop_q;
+  logic      [          15:0]                                  mark_period_q;
   logic      [    HALF_W-1:0]                                  time_hi_q;
   logic      [    TIME_W-1:0]                                  commit_time_q;
   logic      [APB_DATA_W-1:0]                                  commit_word_q;
@@ -133,6 +138,7 @@ module dln_regfile
 
   // Counters
   logic      [    N_ELEM-1:0][N_LANE_STAT-1:0][APB_DATA_W-1:0] lane_count;
+  logic      [    N_ELEM-1:0][ APB_DATA_W-1:0]                 missed_count;
   logic      [    N_BEAM-1:0][ APB_DATA_W-1:0]                 comb_sat_count;
   logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 canc_sat_count;
   logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 out_drop_count;
@@ -189,6 +195,7 @@ module dln_regfile
   assign user_index = s_apb_paddr[3:2];
   assign lane_index = s_apb_paddr[8:4];
   assign stat_index = s_apb_paddr[3:2];
+  assign missed_index = s_apb_paddr[6:2];
 
   assign adapt_hit    = word_ok && (s_apb_paddr[11:7] == REG_ADAPT_CTRL[11:7]) &&
                         (32'(adapt_index) < N_USER);
@@ -209,6 +216,8 @@ module dln_regfile
                      (32'(user_index) < N_USER);
   assign lane_hit     = word_ok && (s_apb_paddr[11:9] == REG_LANE_STATS[11:9]) &&
                         (32'(lane_index) < N_ELEM);
+  assign missed_hit = word_ok && (s_apb_paddr[11:7] == REG_MISSED_MARKS[11:7]) &&
+                      (32'(missed_index) < N_ELEM);
 
   // Read mux
   always_comb begin
@@ -227,6 +236,7 @@ module dln_regfile
       REG_SYNC_TIME_LO: read_data = sync_time_q[HALF_W-1:0];
       REG_SYNC_TIME_HI: read_data = sync_time_q[TIME_W-1:HALF_W];
       REG_LINK_DROP_CYCLES: read_data = APB_DATA_W'(link_drop_q);
+      REG_LANE_MARK_PERIOD: read_data = APB_DATA_W'(mark_period_q);
       REG_TIME_LO: read_data = ingress_wbank_time.now[HALF_W-1:0];
       REG_TIME_HI: read_data = time_hi_q;
       REG_COMMIT_TIME_LO: read_data = commit_time_q[HALF_W-1:0];
@@ -280,6 +290,8 @@ module dln_regfile
           read_data = posts_count[user_index];
         end else if (lane_hit) begin
           read_data = lane_count[lane_index][stat_index];
+        end else if (missed_hit) begin
+          read_data = missed_count[missed_index];
         end else begin
           mapped = 1'b0;
         end
@@ -314,6 +326,7 @@ module dln_regfile
       lane_en_q     <= '1;
       sync_time_q   <= '0;
       link_drop_q   <= LINK_DROP_RESET;
+      mark_period_q <= '0;
       commit_time_q <= '0;
       commit_word_q <= '0;
       cancel_word_q <= '0;
@@ -328,6 +341,7 @@ module dln_regfile
         REG_SYNC_TIME_LO: sync_time_q[HALF_W-1:0] <= {s_apb_pwdata[HALF_W-1:SLOT_W], SLOT_W'(0)};
         REG_SYNC_TIME_HI: sync_time_q[TIME_W-1:HALF_W] <= s_apb_pwdata;
         REG_LINK_DROP_CYCLES: link_drop_q <= s_apb_pwdata[15:0];
+        REG_LANE_MARK_PERIOD: mark_period_q <= s_apb_pwdata[15:0];
         REG_COMMIT_TIME_LO: commit_time_q[HALF_W-1:0] <= s_apb_pwdata;
         REG_COMMIT_TIME_HI: commit_time_q[TIME_W-1:HALF_W] <= s_apb_pwdata;
         REG_COMMIT: commit_word_q <= s_apb_pwdata;
@@ -442,6 +456,16 @@ module dln_regfile
           .count_o(lane_count[e][c])
       );
     end
+
+    dln_stat_counter #(
+        .WIDTH(APB_DATA_W)
+    ) u_missed (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .event_i(ingress_wbank_missed_mark[e]),
+        .clear_i(rd && missed_hit && (32'(missed_index) == e)),
+        .count_o(missed_count[e])
+    );
   end
 
   // Beamformer saturation counters
@@ -548,5 +572,6 @@ module dln_regfile
   assign wbank_ingress_sync_time        = sync_time_q;
   assign wbank_ingress_lane_en          = lane_en_q;
   assign wbank_ingress_link_drop_cycles = link_drop_q;
+  assign wbank_ingress_mark_period      = mark_period_q;
 
 endmodule

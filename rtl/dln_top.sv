@@ -82,6 +82,7 @@ module dln_top
   logic           [    TIME_W-1:0]                                wbank_ingress_sync_time;
   logic           [    N_ELEM-1:0]                                wbank_ingress_lane_en;
   logic           [          15:0]                                wbank_ingress_link_drop_cycles;
+  logic           [          15:0]                                wbank_ingress_mark_period;
   dln_wgt_t       [           1:0][       N_ELEM-1:0]             wbank_ingress_cal;
   dln_pend_t                                                      wbank_ingress_pend_cal;
   dln_pend_t                                                      wbank_ingress_pend_mask;
@@ -100,6 +101,7 @@ module dln_top
   logic           [    N_ELEM-1:0]                                ingress_wbank_underrun;
   logic           [    N_ELEM-1:0]                                ingress_wbank_overrun;
   logic           [    N_ELEM-1:0]                                ingress_wbank_link_drop;
+  logic           [    N_ELEM-1:0]                                ingress_wbank_missed_mark;
 
   // Analysis bank to beamformer
   dln_cpx_t       [    N_ELEM-1:0][       N_LANE-1:0]             afb_comb_data;
@@ -177,6 +179,7 @@ module dln_top
       .wbank_ingress_sync_time       (wbank_ingress_sync_time),
       .wbank_ingress_lane_en         (wbank_ingress_lane_en),
       .wbank_ingress_link_drop_cycles(wbank_ingress_link_drop_cycles),
+      .wbank_ingress_mark_period     (wbank_ingress_mark_period),
       .wbank_ingress_cal             (wbank_ingress_cal),
       .wbank_ingress_pend_cal        (wbank_ingress_pend_cal),
       .wbank_ingress_pend_mask       (wbank_ingress_pend_mask),
@@ -194,7 +197,8 @@ module dln_top
       .ingress_wbank_gap             (ingress_wbank_gap),
       .ingress_wbank_underrun        (ingress_wbank_underrun),
       .ingress_wbank_overrun         (ingress_wbank_overrun),
-      .ingress_wbank_link_drop       (ingress_wbank_link_drop)
+      .ingress_wbank_link_drop       (ingress_wbank_link_drop),
+      .ingress_wbank_missed_mark     (ingress_wbank_missed_mark)
   );
 
   // Analysis filter bank
@@ -399,9 +403,11 @@ module dln_top
       .ingress_wbank_underrun        (ingress_wbank_underrun),
       .ingress_wbank_overrun         (ingress_wbank_overrun),
       .ingress_wbank_link_drop       (ingress_wbank_link_drop),
+      .ingress_wbank_missed_mark     (ingress_wbank_missed_mark),
       .wbank_ingress_sync_time       (wbank_ingress_sync_time),
       .wbank_ingress_lane_en         (wbank_ingress_lane_en),
       .wbank_ingress_link_drop_cycles(wbank_ingress_link_drop_cycles),
+      .wbank_ingress_mark_period     (wbank_ingress_mark_period),
       .wbank_ingress_cal             (wbank_ingress_cal),
       .wbank_ingress_pend_cal        (wbank_ingress_pend_cal),
       .wbank_ingress_pend_mask       (wbank_ingress_pend_mask),

@@ -12,6 +12,7 @@ package dln_wbank_pkg;
   localparam logic [11:0] REG_SYNC_TIME_LO = 12'h010;
   localparam logic [11:0] REG_SYNC_TIME_HI = 12'h014;
   localparam logic [11:0] REG_LINK_DROP_CYCLES = 12'h018;
+  localparam logic [11:0] REG_LANE_MARK_PERIOD = 12'h058;
   localparam logic [11:0] REG_TIME_LO = 12'h01C;
   localparam logic [11:0] REG_TIME_HI = 12'h020;
   localparam logic [11:0] REG_COMMIT_TIME_LO = 12'h024;
@@ -41,6 +42,7 @@ package dln_wbank_pkg;
   localparam logic [11:0] REG_HELD = 12'h180;
   localparam logic [11:0] REG_POSTS = 12'h190;
   localparam logic [11:0] REG_LANE_STATS = 12'h200;
+  localparam logic [11:0] REG_MISSED_MARKS = 12'h400;
 
   // Per-lane counters inside one lane's block of four words
   localparam int unsigned N_LANE_STAT = 4;

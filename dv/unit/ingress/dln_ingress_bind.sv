@@ -17,11 +17,15 @@ bind dln_ingress dln_ingress_chk #(
     .ingress_wbank_release     (ingress_wbank_release),
     .ingress_wbank_aligning    (ingress_wbank_aligning),
     .ingress_wbank_cal_applied (ingress_wbank_cal_applied),
-    .ingress_wbank_mask_applied(ingress_wbank_mask_applied)
+    .ingress_wbank_mask_applied(ingress_wbank_mask_applied),
+    .ingress_wbank_underrun    (ingress_wbank_underrun),
+    .ingress_wbank_overrun     (ingress_wbank_overrun),
+    .ingress_wbank_missed_mark (ingress_wbank_missed_mark)
 );
 
 bind dln_ingress_lane dln_ingress_lane_chk #(
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .FIFO_DEPTH  (FIFO_DEPTH),
+    .MARK_PHASE_W(MARK_PHASE_W)
 ) u_lane_chk (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
@@ -36,6 +40,11 @@ bind dln_ingress_lane dln_ingress_lane_chk #(
     .fifo_full             (fifo_full),
     .fifo_empty            (fifo_empty),
     .lane_align_overrun    (lane_align_overrun),
-    .underrun_p0           (underrun_p0),
-    .lane_wbank_underrun_p0(lane_wbank_underrun_p0)
+    .beat_accept           (beat_accept),
+    .align_lane_check      (align_lane_check),
+    .align_lane_mark_mask  (align_lane_mark_mask),
+    .mark_phase_q          (mark_phase_q),
+    .lane_wbank_underrun   (lane_wbank_underrun),
+    .lane_wbank_overrun    (lane_wbank_overrun),
+    .lane_wbank_missed_mark(lane_wbank_missed_mark)
 );

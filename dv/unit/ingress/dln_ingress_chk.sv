@@ -19,7 +19,10 @@ module dln_ingress_chk
     input logic                       ingress_wbank_release,
     input logic                       ingress_wbank_aligning,
     input logic                       ingress_wbank_cal_applied,
-    input logic                       ingress_wbank_mask_applied
+    input logic                       ingress_wbank_mask_applied,
+    input logic          [N_ELEM-1:0] ingress_wbank_underrun,
+    input logic          [N_ELEM-1:0] ingress_wbank_overrun,
+    input logic          [N_ELEM-1:0] ingress_wbank_missed_mark
 );
 
   localparam int unsigned N_STATE = 5;
@@ -125,5 +128,16 @@ module dln_ingress_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_mask_applied |-> $past(
       live
   ));
+
+  // Check that slip events come only from a running timeline, and align failures only while aligning
+  a_underrun_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |ingress_wbank_underrun |-> ingress_wbank_time.running);
+  a_missed_mark_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |ingress_wbank_missed_mark |-> ingress_wbank_time.running);
+  a_overrun_classified :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      |ingress_wbank_overrun |-> ingress_wbank_time.running != ingress_wbank_aligning);
 
 endmodule

@@ -1,7 +1,8 @@
 // Lane deskew FIFO checker
 
 module dln_ingress_lane_chk #(
-    parameter int unsigned FIFO_DEPTH = 32
+    parameter int unsigned FIFO_DEPTH   = 32,
+    parameter int unsigned MARK_PHASE_W = 15
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,8 +17,13 @@ module dln_ingress_lane_chk #(
     input logic fifo_full,
     input logic fifo_empty,
     input logic lane_align_overrun,
-    input logic underrun_p0,
-    input logic lane_wbank_underrun_p0
+    input logic beat_accept,
+    input logic align_lane_check,
+    input logic [MARK_PHASE_W-1:0] align_lane_mark_mask,
+    input logic [MARK_PHASE_W-1:0] mark_phase_q,
+    input logic lane_wbank_underrun,
+    input logic lane_wbank_overrun,
+    input logic lane_wbank_missed_mark
 );
 
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1) + 1;
@@ -50,18 +56,32 @@ module dln_ingress_lane_chk #(
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_rd |-> !fifo_empty);
 
-  // Check that a refused write or an empty pop is reported
+  // Check that a refused write is reported
   a_overrun_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_req && fifo_full && !fifo_rd |-> lane_align_overrun && !fifo_wr);
   a_write_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_req && !lane_align_overrun |-> fifo_wr);
-  a_underrun_flagged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_req && fifo_empty |=> underrun_p0);
-  a_underrun_reported :
+
+  // Check that a released lane never pops an empty FIFO
+  a_released_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) align_lane_emit && read_req |-> !fifo_empty);
+
+  // Check that slip events come from checked writes, one at a time
+  a_slip_on_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      underrun_p0 && align_lane_emit |-> lane_wbank_underrun_p0);
+      lane_wbank_underrun || lane_wbank_overrun || lane_wbank_missed_mark |->
+      align_lane_check && fifo_wr);
+  a_slip_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {lane_wbank_underrun, lane_wbank_overrun, lane_wbank_missed_mark}
+  ));
+  a_missed_on_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_wbank_missed_mark |-> !beat_accept);
+  a_phase_in_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      align_lane_check |-> (mark_phase_q & ~align_lane_mark_mask) == '0);
 
   // Check the tready rule
   a_tready_rule :

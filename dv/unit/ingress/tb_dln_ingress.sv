@@ -11,6 +11,9 @@ module tb_dln_ingress;
   localparam int unsigned GAP_BIT = ELEM_DATA_W;
   localparam int unsigned MAX_REPORTS = 40;
   localparam int unsigned SOAK_CYCLES = 40000;
+  localparam int MARK_STATE_MET = 0;
+  localparam int MARK_STATE_MISSED = 1;
+  localparam int MARK_STATE_OWED = 2;
 
   typedef logic [ELEM_DATA_W:0] entry_t;
 
@@ -47,6 +50,7 @@ module tb_dln_ingress;
   logic          [TIME_W-1:0]             sync_time;
   logic          [N_ELEM-1:0]             lane_en;
   logic          [      15:0]             link_drop_cycles;
+  logic          [      15:0]             mark_period_reg;
   dln_wgt_t      [       1:0][N_ELEM-1:0] cal;
   dln_pend_t                              pend_cal;
   dln_pend_t                              pend_mask;
@@ -66,6 +70,7 @@ module tb_dln_ingress;
   logic          [N_ELEM-1:0]             underrun;
   logic          [N_ELEM-1:0]             overrun;
   logic          [N_ELEM-1:0]             link_drop;
+  logic          [N_ELEM-1:0]             missed_mark;
 
   dln_ingress #(
       .N_ELEM(N_ELEM)
@@ -81,6 +86,7 @@ module tb_dln_ingress;
       .wbank_ingress_sync_time       (sync_time),
       .wbank_ingress_lane_en         (lane_en),
       .wbank_ingress_link_drop_cycles(link_drop_cycles),
+      .wbank_ingress_mark_period     (mark_period_reg),
       .wbank_ingress_cal             (cal),
       .wbank_ingress_pend_cal        (pend_cal),
       .wbank_ingress_pend_mask       (pend_mask),
@@ -98,7 +104,8 @@ module tb_dln_ingress;
       .ingress_wbank_gap             (gap),
       .ingress_wbank_underrun        (underrun),
       .ingress_wbank_overrun         (overrun),
-      .ingress_wbank_link_drop       (link_drop)
+      .ingress_wbank_link_drop       (link_drop),
+      .ingress_wbank_missed_mark     (missed_mark)
   );
 
   // Bookkeeping
@@ -127,6 +134,8 @@ module tb_dln_ingress;
   gap_window_t              gap_windows   [     $];
   bit                       gap_made      [N_ELEM] [longint];
   logic        [N_ELEM-1:0] ready_seen;
+  int                       stall_left    [N_ELEM];
+  longint                   unmark_tau    [N_ELEM] [$];
 
   function automatic logic [31:0] ident_sample(input int lane, input longint tau);
     logic [31:0] value;
@@ -147,6 +156,11 @@ module tb_dln_ingress;
   function automatic bit is_marker(input longint tau);
     if (marker_period > 0) return (tau % marker_period) == 0;
     return tau == marker_tau;
+  endfunction
+
+  function automatic bit unmarked_here(input int lane, input longint tau);
+    foreach (unmark_tau[lane][i]) if (unmark_tau[lane][i] == tau) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit in_gap_window(input int lane, input longint tau);
@@ -171,6 +185,15 @@ module tb_dln_ingress;
         source_offset[e]++;
         continue;
       end
+      // Stall without losing a beat, which delays the rest of the stream
+      if (stall_left[e] > 0) begin
+        stall_left[e]--;
+        source_offset[e]++;
+        tvalid[e] = 1'b0;
+        tuser[e]  = 1'b0;
+        tdata[e]  = '0;
+        continue;
+      end
       tau = cycle + 1 - source_offset[e];
       if (!source_on || tau < 0) begin
         tvalid[e] = 1'b0;
@@ -183,7 +206,7 @@ module tb_dln_ingress;
         gap_made[e][tau] = 1'b1;
       end else begin
         tvalid[e] = 1'b1;
-        tuser[e]  = is_marker(tau);
+        tuser[e]  = is_marker(tau) && !unmarked_here(e, tau);
         tdata[e]  = data_random ? {random_part(), random_part()} : ident_sample(e, tau);
       end
     end
@@ -196,7 +219,10 @@ module tb_dln_ingress;
   bit                        model_marked       [N_ELEM];
   bit                        model_popped       [N_ELEM];
   entry_t                    model_popped_entry [N_ELEM];
-  bit                        model_underrun     [N_ELEM];
+  bit                        model_mark_on;
+  longint                    model_mark_period;
+  longint                    model_mark_phase   [N_ELEM];
+  int                        model_mark_state   [N_ELEM];
   int unsigned               model_gap_run      [N_ELEM];
   bit                        model_dropped      [N_ELEM];
   int                        model_slot;
@@ -238,6 +264,14 @@ module tb_dln_ingress;
     return result;
   endfunction
 
+  // Mark period in use for a LANE_MARK_PERIOD value: a power of two of at least 64, 0 for off
+  function automatic longint effective_mark_period(input logic [15:0] value);
+    longint period = 1;
+    if (value == 0) return 0;
+    while (period * 2 <= longint'(value)) period *= 2;
+    return (period < 64) ? 64 : period;
+  endfunction
+
   function automatic output_t zero_output();
     output_t value;
     value.data = '0;
@@ -253,10 +287,13 @@ module tb_dln_ingress;
       model_marked[e] = 1'b0;
       model_popped[e] = 1'b0;
       model_popped_entry[e] = '0;
-      model_underrun[e] = 1'b0;
+      model_mark_phase[e] = 0;
+      model_mark_state[e] = MARK_STATE_MET;
       model_gap_run[e] = 0;
       model_dropped[e] = 1'b0;
     end
+    model_mark_on = 1'b0;
+    model_mark_period = 64;
     model_slot = 0;
     model_tag = 0;
     model_gen = 0;
@@ -289,13 +326,20 @@ module tb_dln_ingress;
     logic         [N_ELEM-1:0] mask_in_use;
     logic         [N_ELEM-1:0] exp_ready;
     logic         [N_ELEM-1:0] exp_overrun;
+    logic         [N_ELEM-1:0] exp_full;
     logic         [N_ELEM-1:0] exp_gap;
     logic         [N_ELEM-1:0] exp_underrun;
     logic         [N_ELEM-1:0] exp_link_drop;
-    bit                        pop           [N_ELEM];
-    bit                        accept        [N_ELEM];
-    bit                        mark_now      [N_ELEM];
-    bit                        write_req     [N_ELEM];
+    logic         [N_ELEM-1:0] exp_slip_under;
+    logic         [N_ELEM-1:0] exp_slip_over;
+    logic         [N_ELEM-1:0] exp_missed;
+    bit                        written        [N_ELEM];
+    bit                        judged         [N_ELEM];
+    bit                        beat_marked    [N_ELEM];
+    bit                        pop            [N_ELEM];
+    bit                        accept         [N_ELEM];
+    bit                        mark_now       [N_ELEM];
+    bit                        write_req      [N_ELEM];
     output_t                   expected;
     output_t                   due;
     model_state_e              next_state;
@@ -318,9 +362,32 @@ module tb_dln_ingress;
       mark_now[e] = (model_state == MODEL_SEARCH) && model_lane_en[e] && !model_marked[e] &&
           accept[e] && tuser[e];
       write_req[e] = model_lane_en[e] && (model_marked[e] || mark_now[e]);
-      exp_overrun[e] = write_req[e] && full && !pop[e];
+      exp_full[e] = write_req[e] && full && !pop[e];
     end
-    restart = (model_state == MODEL_SEARCH) && (|exp_overrun);
+
+    // Judge each written entry against the lane's expected mark slot
+    for (int e = 0; e < N_ELEM; e++) begin
+      written[e] = write_req[e] && !exp_full[e] && !take_sync && !restart;
+      judged[e] = written[e] && emit && model_mark_on;
+      beat_marked[e] = accept[e] && tuser[e];
+      exp_slip_under[e] = 1'b0;
+      exp_slip_over[e] = 1'b0;
+      exp_missed[e] = 1'b0;
+      if (judged[e]) begin
+        if (model_mark_phase[e] == 0) begin
+          if (!beat_marked[e] && accept[e]) exp_slip_under[e] = 1'b1;
+          if (!accept[e]) exp_missed[e] = 1'b1;
+        end else if (beat_marked[e]) begin
+          if (model_mark_state[e] == MARK_STATE_MISSED &&
+              model_mark_phase[e] < model_mark_period / 2) begin
+            exp_slip_under[e] = 1'b1;
+          end else if (model_mark_state[e] != MARK_STATE_OWED) begin
+            exp_slip_over[e] = 1'b1;
+          end
+        end
+      end
+    end
+    restart = (model_state == MODEL_SEARCH) && (|exp_full);
     flush = take_sync || restart;
     all_marked = 1'b1;
     for (int e = 0; e < N_ELEM; e++) begin
@@ -339,7 +406,8 @@ module tb_dln_ingress;
     for (int e = 0; e < N_ELEM; e++) begin
       bit is_gap = model_popped[e] && model_popped_entry[e][GAP_BIT];
       exp_gap[e] = emit && is_gap;
-      exp_underrun[e] = emit && model_underrun[e];
+      exp_underrun[e] = exp_slip_under[e];
+      exp_overrun[e] = exp_full[e] || exp_slip_over[e];
       exp_link_drop[e] = exp_gap[e] && !model_dropped[e] &&
           (longint'(model_gap_run[e]) + 1 >= longint'(limit));
       if (!emit || !model_lane_en[e] || mask_in_use[e] || !model_popped[e] || is_gap) begin
@@ -360,6 +428,8 @@ module tb_dln_ingress;
     check(underrun == exp_underrun, $sformatf("underrun %h, expected %h", underrun, exp_underrun));
     check(link_drop == exp_link_drop, $sformatf(
           "link drop %h, expected %h", link_drop, exp_link_drop));
+    check(missed_mark == exp_missed, $sformatf(
+          "missed mark %h, expected %h", missed_mark, exp_missed));
     check(time_base.running == emit, "running");
     check(int'(time_base.gen) == model_gen, $sformatf(
           "time base gen %0d, expected %0d", time_base.gen, model_gen));
@@ -384,10 +454,9 @@ module tb_dln_ingress;
 
     // Advance the lanes
     for (int e = 0; e < N_ELEM; e++) begin
-      model_underrun[e] = model_lane_en[e] && reading && (model_fifo[e].size() == 0);
-      model_popped[e]   = pop[e];
+      model_popped[e] = pop[e];
       if (pop[e]) model_popped_entry[e] = model_fifo[e].pop_front();
-      if (write_req[e] && !exp_overrun[e]) begin
+      if (write_req[e] && !exp_full[e]) begin
         model_fifo[e].push_back(accept[e] ? {1'b0, tdata[e]} : {1'b1, 32'h0});
       end
       if (flush) begin
@@ -395,6 +464,21 @@ module tb_dln_ingress;
         model_marked[e] = 1'b0;
       end else if (mark_now[e]) begin
         model_marked[e] = 1'b1;
+      end
+
+      // Count writes from the reference mark, and step the lane's mark state
+      if (flush) begin
+        model_mark_phase[e] = 0;
+        model_mark_state[e] = MARK_STATE_MET;
+      end else if (mark_now[e] || (judged[e] && beat_marked[e])) begin
+        model_mark_phase[e] = 1;
+        model_mark_state[e] = MARK_STATE_MET;
+      end else if (written[e]) begin
+        if (judged[e] && model_mark_phase[e] == 0) begin
+          if (accept[e]) model_mark_state[e] = MARK_STATE_OWED;
+          else if (model_mark_state[e] != MARK_STATE_OWED) model_mark_state[e] = MARK_STATE_MISSED;
+        end
+        model_mark_phase[e] = (model_mark_phase[e] + 1) % model_mark_period;
       end
       if (exp_gap[e]) begin
         if (model_gap_run[e] < 65535) model_gap_run[e]++;
@@ -410,6 +494,8 @@ module tb_dln_ingress;
     next_state = model_state;
     if (take_sync) begin
       for (int e = 0; e < N_ELEM; e++) model_lane_en[e] = lane_en[e];
+      model_mark_on = (mark_period_reg != 0);
+      model_mark_period = model_mark_on ? effective_mark_period(mark_period_reg) : 64;
       next_state = frame_open ? MODEL_HOLD : MODEL_SEARCH;
     end else begin
       case (model_state)
@@ -452,6 +538,9 @@ module tb_dln_ingress;
   int                  count_link_drop        [N_ELEM];
   int                  count_overrun          [N_ELEM];
   int                  count_underrun         [N_ELEM];
+  int                  count_missed           [N_ELEM];
+  int                  count_lane_err;
+  int                  count_sync_on_mark     [N_ELEM];
   int                  count_release;
   int                  count_sync_event;
   int                  count_cal_applied;
@@ -469,6 +558,7 @@ module tb_dln_ingress;
   longint              ident_tau_mark;
   longint              ident_sync_time;
   logic   [N_ELEM-1:0] ident_lanes;
+  logic   [N_ELEM-1:0] ident_skip;
   int                  latency_seen;
   int                  latency_errors;
   longint              pending_release_cycle;
@@ -480,9 +570,12 @@ module tb_dln_ingress;
       count_link_drop[e] = 0;
       count_overrun[e] = 0;
       count_underrun[e] = 0;
+      count_missed[e] = 0;
+      count_sync_on_mark[e] = 0;
       ident_nonzero[e] = 0;
     end
     count_release = 0;
+    count_lane_err = 0;
     count_sync_event = 0;
     count_cal_applied = 0;
     count_mask_applied = 0;
@@ -500,6 +593,7 @@ module tb_dln_ingress;
     t   = longint'(out_side.tag) + longint'(out_side.slot);
     tau = ident_tau_mark + (t - ident_sync_time);
     for (int e = 0; e < N_ELEM; e++) begin
+      if (ident_skip[e]) continue;
       if (!ident_lanes[e]) begin
         want = '0;
       end else if (gap_made[e].exists(tau)) begin
@@ -529,7 +623,11 @@ module tb_dln_ingress;
         count_link_drop[e] += int'(link_drop[e]);
         count_overrun[e] += int'(overrun[e]);
         count_underrun[e] += int'(underrun[e]);
+        count_missed[e] += int'(missed_mark[e]);
+        count_sync_on_mark[e] += int'(sync && tvalid[e] && tuser[e]);
       end
+      // The register file raises LANE_ERR from these two sources
+      if (|underrun || (|overrun && !aligning)) count_lane_err++;
       if (|overrun && aligning) count_overrun_aligning++;
       if (init_done && tready != '1) count_tready_low++;
       count_sync_event += int'(sync_event);
@@ -1110,6 +1208,420 @@ module tb_dln_ingress;
     check(ident_checked > 80, "no aligned samples after reset");
   endtask
 
+  // Slip check scenarios
+  longint slip_mark;
+
+  // Align on periodic marks. Every lane has just passed one mark at the pulse and aligns on
+  // the next, and one lane can be given a fixed skew over the others.
+  task automatic align_periodic(input int period, input logic [15:0] period_value,
+                                input logic [N_ELEM-1:0] lanes, input int max_skew,
+                                input int skew_lane = -1, input int skew = 0);
+    longint base;
+    longint earliest;
+    longint latest;
+    longint expect_release;
+    bit seen;
+    foreach (unmark_tau[e]) unmark_tau[e].delete();
+    for (int e = 0; e < N_ELEM; e++) stall_left[e] = 0;
+    gap_windows.delete();
+    gap_permille = 0;
+    data_random = 1'b0;
+    ident_on = 1'b0;
+    ident_skip = '0;
+    link_drop_cycles = 16'd64;
+    marker_period = period;
+    mark_period_reg = period_value;
+    lane_en = lanes;
+    sync_time = 64'h0000_0003_0000_0000 + 64'(period) * 64'h100;
+    base = cycle - 40 * period;
+    set_offsets_random(max_skew, base);
+    if (skew_lane >= 0) begin
+      for (int e = 0; e < N_ELEM; e++) source_offset[e] = base;
+      source_offset[skew_lane] = base + skew;
+    end
+    earliest = source_offset[0];
+    latest   = source_offset[0];
+    for (int e = 0; e < N_ELEM; e++) begin
+      if (lanes[e] && source_offset[e] < earliest) earliest = source_offset[e];
+      if (lanes[e] && source_offset[e] > latest) latest = source_offset[e];
+    end
+    // Pulse half a period after the earliest lane's mark
+    while (((cycle + 1 - earliest) % period) != period / 2) step(1);
+    slip_mark = cycle + 1 - earliest + period / 2;
+    expect_release = slip_mark + latest + 2;
+    clear_counters();
+    pulse_sync();
+    wait_release(4 * period, seen);
+    check(seen && release_seen_cycle == expect_release, $sformatf(
+          "periodic release in cycle %0d, expected %0d", release_seen_cycle, expect_release));
+    check(count_underrun.sum() == 0 && count_overrun.sum() == 0 && count_missed.sum() == 0,
+          "slip events between the pulse and the release");
+    ident_gen = int'(time_base.gen);
+    ident_tau_mark = slip_mark;
+    ident_sync_time = longint'({sync_time[TIME_W-1:SLOT_W], 4'h0});
+    ident_lanes = lanes;
+    foreach (gap_made[e]) gap_made[e].delete();
+    clear_counters();
+  endtask
+
+  // Step until the beat presented next on a lane has this phase in the mark period
+  task automatic wait_lane_phase(input int lane, input int phase);
+    while (((cycle + 1 - source_offset[lane]) % marker_period) != phase) step(1);
+  endtask
+
+  // Sample index of the next marked beat a lane will present, at least two beats ahead
+  function automatic longint next_mark_tau(input int lane);
+    longint tau = cycle + 3 - source_offset[lane];
+    return ((tau + marker_period - 1) / marker_period) * marker_period;
+  endfunction
+
+  // Compare the counted slip events with the expected ones, lane by lane
+  task automatic check_slips(input string what, input int expect_underrun[N_ELEM],
+                             input int expect_overrun[N_ELEM], input int expect_missed[N_ELEM]);
+    int errors_expected = 0;
+    for (int e = 0; e < N_ELEM; e++) begin
+      errors_expected += expect_underrun[e] + expect_overrun[e];
+      check(
+          count_underrun[e] == expect_underrun[e] && count_overrun[e] == expect_overrun[e] &&
+                count_missed[e] == expect_missed[e],
+          $sformatf(
+          "%s: lane %0d counted %0d underruns, %0d overruns, %0d missed marks, expected %0d %0d %0d",
+          what,
+          e,
+          count_underrun[e],
+          count_overrun[e],
+          count_missed[e],
+          expect_underrun[e],
+          expect_overrun[e],
+          expect_missed[e]
+          ));
+    end
+    check((count_lane_err > 0) == (errors_expected > 0) && count_lane_err <= errors_expected,
+          $sformatf(
+          "%s: LANE_ERR source in %0d cycles for %0d expected errors",
+          what,
+          count_lane_err,
+          errors_expected
+          ));
+    $display("[%0d] %s: %0d underruns, %0d overruns, %0d missed marks, LANE_ERR cycles %0d", cycle,
+             what, count_underrun.sum(), count_overrun.sum(), count_missed.sum(), count_lane_err);
+  endtask
+
+  task automatic scenario_slip_early();
+    int under [N_ELEM] = '{default: 0};
+    int over  [N_ELEM] = '{default: 0};
+    int missed[N_ELEM] = '{default: 0};
+    start_scenario("marked beats early after skipped samples");
+    align_periodic(64, 16'd100, '1, 24);
+    ident_skip[3] = 1'b1;
+    ident_skip[8] = 1'b1;
+    ident_on = 1'b1;
+    step(2 * 64);
+    // Skip 5 samples on lane 3 and 40 on lane 8, each counted once
+    wait_lane_phase(3, 10);
+    source_offset[3] -= 5;
+    wait_lane_phase(8, 10);
+    source_offset[8] -= 40;
+    step(6 * 64);
+    ident_on = 1'b0;
+    over[3]  = 1;
+    over[8]  = 1;
+    check_slips("early marks", under, over, missed);
+    check(ident_checked > 400, "other lanes not checked in time");
+  endtask
+
+  task automatic scenario_slip_late();
+    int under [N_ELEM] = '{default: 0};
+    int over  [N_ELEM] = '{default: 0};
+    int missed[N_ELEM] = '{default: 0};
+    start_scenario("marked beats late after delayed beats");
+    align_periodic(64, 16'd64, '1, 24);
+    ident_skip[6] = 1'b1;
+    ident_skip[12] = 1'b1;
+    ident_skip[20] = 1'b1;
+    ident_skip[22] = 1'b1;
+    ident_on = 1'b1;
+    step(64);
+    // Delay of 7 clear of the slot, which then holds a real beat
+    wait_lane_phase(6, 10);
+    stall_left[6] = 7;
+    under[6] = 1;
+    // Delay of 3 across the slot, so the slot holds a gap and the mark is 3 late
+    wait_lane_phase(12, 63);
+    stall_left[12] = 3;
+    missed[12] = 1;
+    under[12] = 1;
+    // Delay of 40 across the slot, so the mark is nearer the next slot
+    wait_lane_phase(20, 44);
+    stall_left[20] = 40;
+    missed[20] = 1;
+    over[20] = 1;
+    // Delay of 40 clear of the slot
+    wait_lane_phase(22, 1);
+    stall_left[22] = 40;
+    under[22] = 1;
+    step(6 * 64);
+    ident_on = 1'b0;
+    check_slips("late marks", under, over, missed);
+    check(count_gap[6] == 7 && count_gap[12] == 3 && count_gap[20] == 40 && count_gap[22] == 40,
+          $sformatf(
+          "stall gaps %0d %0d %0d %0d, expected 7 3 40 40",
+          count_gap[6],
+          count_gap[12],
+          count_gap[20],
+          count_gap[22]
+          ));
+    check(ident_checked > 300, "other lanes not checked in time");
+  endtask
+
+  task automatic scenario_slip_unmarked();
+    int under[N_ELEM] = '{default: 0};
+    int over[N_ELEM] = '{default: 0};
+    int missed[N_ELEM] = '{default: 0};
+    longint mark_9;
+    longint mark_10;
+    start_scenario("real unmarked beat in the expected slot");
+    align_periodic(64, 16'd127, '1, 24);
+    ident_on = 1'b1;
+    step(64);
+    // Lane 9 loses one mark flag, lane 10 two in a row
+    mark_9  = next_mark_tau(9);
+    mark_10 = next_mark_tau(10);
+    unmark_tau[9].push_back(mark_9);
+    unmark_tau[10].push_back(mark_10);
+    unmark_tau[10].push_back(mark_10 + 64);
+    under[9]  = 1;
+    under[10] = 2;
+    step(6 * 64);
+    ident_on = 1'b0;
+    check_slips("unmarked beats in the slot", under, over, missed);
+    check(ident_checked > 400, "lanes not checked in time");
+  endtask
+
+  task automatic scenario_slip_gaps();
+    int under[N_ELEM] = '{default: 0};
+    int over[N_ELEM] = '{default: 0};
+    int missed[N_ELEM] = '{default: 0};
+    longint mark_1;
+    longint mark_2;
+    start_scenario("gaps at the expected slot among ordinary gaps");
+    align_periodic(64, 16'd64, '1, 24);
+    mark_1 = next_mark_tau(1);
+    mark_2 = next_mark_tau(2);
+    gap_windows.push_back('{lane: 1, first: mark_1, last: mark_1});
+    gap_windows.push_back('{lane: 2, first: mark_2, last: mark_2});
+    gap_windows.push_back('{lane: 2, first: mark_2 + 64, last: mark_2 + 64});
+    gap_permille = 60;
+    ident_on = 1'b1;
+    step(12 * 64);
+    gap_permille = 0;
+    step(100);
+    ident_on = 1'b0;
+    // Every lost beat at a mark position after the release is a missed mark
+    for (int e = 0; e < N_ELEM; e++) begin
+      foreach (gap_made[e][tau]) begin
+        if (tau > slip_mark && tau % 64 == 0) missed[e]++;
+      end
+    end
+    check_slips("gaps at the slot", under, over, missed);
+    check(missed[1] >= 1 && missed[2] >= 2 && missed.sum() > 10, "too few gapped marks");
+    check(count_gap.sum() > 1000, "too few ordinary gaps");
+    check(ident_checked > 700, "lanes not checked in time");
+  endtask
+
+  task automatic scenario_slip_link_drop();
+    int under[N_ELEM] = '{default: 0};
+    int over[N_ELEM] = '{default: 0};
+    int missed[N_ELEM] = '{default: 0};
+    longint mark_14;
+    start_scenario("marked beats in link drops");
+    align_periodic(64, 16'd64, '1, 24);
+    link_drop_cycles = 16'd20;
+    ident_skip[15] = 1'b1;
+    ident_on = 1'b1;
+    // Lane 14 loses two marks in a drop of 80 beats and comes back in time
+    mark_14 = next_mark_tau(14) + 64;
+    gap_windows.push_back('{lane: 14, first: mark_14 - 10, last: mark_14 + 64 + 5});
+    missed[14] = 2;
+    // Lane 15 stalls for 30 cycles across its slot and comes back 30 late
+    wait_lane_phase(15, 50);
+    stall_left[15] = 30;
+    missed[15] = 1;
+    under[15] = 1;
+    step(5 * 64);
+    ident_on = 1'b0;
+    check_slips("link drops", under, over, missed);
+    check(
+        count_link_drop[14] == 1 && count_link_drop[15] == 1 && count_gap[14] == 80 &&
+              count_gap[15] == 30,
+        $sformatf(
+        "link drops %0d %0d gaps %0d %0d, expected 1 1 80 30",
+        count_link_drop[14],
+        count_link_drop[15],
+        count_gap[14],
+        count_gap[15]
+        ));
+    link_drop_cycles = 16'd64;
+  endtask
+
+  task automatic scenario_slip_sync_cycle();
+    int under[N_ELEM] = '{default: 0};
+    int over[N_ELEM] = '{default: 0};
+    int missed[N_ELEM] = '{default: 0};
+    longint mark;
+    longint pulse_cycle;
+    longint expect_release;
+    bit seen;
+    start_scenario("marked beats and slots in the cycle of a sync pulse");
+    align_periodic(64, 16'd64, '1, 0, 2, 5);
+    step(64);
+    // Lane 2 skips 5 so that its early mark meets the other lanes' marks
+    wait_lane_phase(2, 10);
+    source_offset[2] -= 5;
+    mark = next_mark_tau(3);
+    unmark_tau[3].push_back(mark);
+    gap_windows.push_back('{lane: 4, first: mark, last: mark});
+    pulse_cycle = mark + source_offset[3];
+    check(pulse_cycle == mark + source_offset[2], "lane 2 mark not moved onto the pulse");
+    while (cycle < pulse_cycle - 1) step(1);
+    clear_counters();
+    pulse_sync();
+    check(count_sync_on_mark[2] == 1 && count_sync_on_mark[0] == 1 && count_sync_on_mark[3] == 0,
+          "pulse not in the cycle of the marked beats");
+    check_slips("marks at the pulse", under, over, missed);
+    // The next marks realign every lane
+    expect_release = mark + 64 + source_offset[0] + 2;
+    wait_release(200, seen);
+    check(seen && release_seen_cycle == expect_release, $sformatf(
+          "release in cycle %0d, expected %0d", release_seen_cycle, expect_release));
+    ident_gen = int'(time_base.gen);
+    ident_tau_mark = mark + 64;
+    ident_on = 1'b1;
+    step(4 * 64);
+    ident_on = 1'b0;
+    check_slips("after the realignment", under, over, missed);
+    check(ident_checked > 200, "lanes not checked after the realignment");
+  endtask
+
+  task automatic scenario_slip_disabled_lane();
+    int under[N_ELEM] = '{default: 0};
+    int over[N_ELEM] = '{default: 0};
+    int missed[N_ELEM] = '{default: 0};
+    logic [N_ELEM-1:0] lanes;
+    start_scenario("slips on disabled lanes");
+    lanes = '1;
+    lanes[5] = 1'b0;
+    lanes[17] = 1'b0;
+    align_periodic(64, 16'd64, lanes, 24);
+    ident_skip[1] = 1'b1;
+    ident_on = 1'b1;
+    step(64);
+    wait_lane_phase(5, 10);
+    source_offset[5] -= 9;
+    wait_lane_phase(17, 10);
+    stall_left[17] = 6;
+    unmark_tau[5].push_back(next_mark_tau(5) + 64);
+    wait_lane_phase(1, 10);
+    source_offset[1] -= 3;
+    over[1] = 1;
+    step(5 * 64);
+    ident_on = 1'b0;
+    check_slips("disabled lanes", under, over, missed);
+    check(count_tready_low == 0 && count_gap[5] == 0 && count_gap[17] == 0,
+          "disabled lanes held off beats or counted gaps");
+    check(ident_nonzero[5] == 0 && ident_nonzero[17] == 0, "disabled lanes carry data");
+  endtask
+
+  task automatic scenario_slip_off();
+    int under [N_ELEM] = '{default: 0};
+    int over  [N_ELEM] = '{default: 0};
+    int missed[N_ELEM] = '{default: 0};
+    start_scenario("slip check off with a period of 0");
+    align_periodic(64, 16'd0, '1, 24);
+    step(64);
+    wait_lane_phase(1, 10);
+    source_offset[1] -= 3;
+    wait_lane_phase(2, 60);
+    stall_left[2] = 8;
+    unmark_tau[3].push_back(next_mark_tau(3));
+    gap_windows.push_back('{lane: 4, first: next_mark_tau(4), last: next_mark_tau(4)});
+    step(5 * 64);
+    check_slips("check off", under, over, missed);
+    check(count_gap[2] == 8 && count_gap[4] == 1, "gaps with the check off");
+  endtask
+
+  // A pulse between two lanes' copies of one mark, at a skew of 20 and a period of 64
+  task automatic scenario_slip_pulse_between_copies();
+    int under[N_ELEM] = '{default: 0};
+    int over[N_ELEM] = '{default: 0};
+    int missed[N_ELEM] = '{default: 0};
+    longint pulse_cycle;
+    longint mark;
+    longint expect_release;
+    bit seen;
+    start_scenario("pulse between two lanes' copies of one mark");
+    apply_reset(2);
+    clear_counters();
+    foreach (unmark_tau[e]) unmark_tau[e].delete();
+    for (int e = 0; e < N_ELEM; e++) stall_left[e] = 0;
+    gap_windows.delete();
+    foreach (gap_made[e]) gap_made[e].delete();
+    gap_permille = 0;
+    data_random = 1'b0;
+    marker_period = 64;
+    mark_period_reg = 16'd32;
+    lane_en = '1;
+    sync_time = 64'h0000_0000_0BAD_0000;
+    // Lane 0 and most lanes accept mark M 10 cycles before the pulse, lane 4 10 cycles after it
+    mark = 6400;
+    pulse_cycle = cycle + 100;
+    for (int e = 0; e < N_ELEM; e++) source_offset[e] = pulse_cycle - 10 - mark;
+    source_offset[4] = source_offset[0] + 20;
+    while (cycle < pulse_cycle - 1) step(1);
+    pulse_sync();
+    wait_release(200, seen);
+    // The source holds the beat that meets the full FIFO, which delays lane 4 by one more beat
+    expect_release = mark + 64 + source_offset[4] + 2;
+    check(source_offset[4] == source_offset[0] + 21, "late lane not held off once");
+    check(seen && release_seen_cycle == expect_release, $sformatf(
+          "release in cycle %0d, expected %0d", release_seen_cycle, expect_release));
+    check(count_overrun[4] == 1 && count_overrun.sum() == 1 && count_overrun_aligning == 1,
+          $sformatf(
+          "late lane overruns %0d, all %0d, expected 1", count_overrun[4], count_overrun.sum()));
+    check(count_lane_err == 0, "alignment failure raised LANE_ERR");
+    ident_gen = int'(time_base.gen);
+    ident_tau_mark = mark + 64;
+    ident_sync_time = longint'(sync_time);
+    ident_lanes = '1;
+    ident_skip = '0;
+    step(1);
+    check(count_release == 1, $sformatf("%0d releases, expected 1", count_release));
+    clear_counters();
+    ident_on = 1'b1;
+    step(5 * 64);
+    ident_on = 1'b0;
+    check_slips("after the restart", under, over, missed);
+    check(ident_checked > 300 && ident_nonzero[4] > 300, "lanes not in one timeline");
+  endtask
+
+  task automatic scenario_slip_rounded_period();
+    int under [N_ELEM] = '{default: 0};
+    int over  [N_ELEM] = '{default: 0};
+    int missed[N_ELEM] = '{default: 0};
+    start_scenario("mark period 200 rounded down to 128");
+    align_periodic(128, 16'd200, '1, 24);
+    ident_skip[7] = 1'b1;
+    ident_on = 1'b1;
+    step(4 * 128);
+    check_slips("period 128 in time", under, over, missed);
+    wait_lane_phase(7, 30);
+    source_offset[7] -= 3;
+    over[7] = 1;
+    step(3 * 128);
+    ident_on = 1'b0;
+    check_slips("period 128 early mark", under, over, missed);
+  endtask
+
   // Random traffic: skews, gaps, pulses, commits, lane enables and resets
   task automatic scenario_soak(input int cycles);
     start_scenario("random soak");
@@ -1122,8 +1634,18 @@ module tb_dln_ingress;
       if (pick < 3) begin
         set_offsets_random(($urandom_range(0, 3) != 0) ? 24 : 40, int'(cycle) - 3000);
       end else if (pick < 6) begin
-        lane_en = ($urandom_range(0, 3) == 0) ? N_ELEM'({$urandom}) : '1;
+        lane_en   = ($urandom_range(0, 3) == 0) ? N_ELEM'({$urandom}) : '1;
         sync_time = {$urandom, $urandom};
+        case ($urandom_range(
+            0, 5
+        ))
+          0: mark_period_reg = 16'd0;
+          1: mark_period_reg = 16'd32;
+          2: mark_period_reg = 16'd100;
+          3: mark_period_reg = 16'd128;
+          4: mark_period_reg = 16'hFFFF;
+          default: mark_period_reg = 16'd64;
+        endcase
         sync = 1'b1;
         // The commit controller cancels entries later than the pulse sample
         if (init_done && pend_cal.time_at > time_base.now) pend_cal.valid = 1'b0;
@@ -1147,6 +1669,12 @@ module tb_dln_ingress;
             time_at: longint'(time_base.now) + $urandom_range(1, 150),
             epoch: 8'd2
         };
+      end else if (pick == 19) begin
+        stall_left[$urandom_range(0, N_ELEM-1)] = $urandom_range(1, 12);
+      end else if (pick == 20) begin
+        int lane = $urandom_range(0, N_ELEM - 1);
+        if (unmark_tau[lane].size() > 4) void'(unmark_tau[lane].pop_front());
+        unmark_tau[lane].push_back(next_mark_tau(lane));
       end else if (pick == 999 && $urandom_range(0, 3) == 0) begin
         pend_cal.valid  = 1'b0;
         pend_mask.valid = 1'b0;
@@ -1167,7 +1695,13 @@ module tb_dln_ingress;
     check(count_release > 20, "soak saw too few releases");
     check(count_cal_applied > 10 && count_mask_applied > 10, "soak saw too few commits");
     check(count_overrun.sum() > 0 && count_link_drop.sum() > 0, "soak saw no overrun or link drop");
-    marker_period = 0;
+    check(count_underrun.sum() > 0 && count_missed.sum() > 0 && count_lane_err > 0,
+          "soak saw no slip or missed mark");
+    $display("[%0d] soak: %0d underruns, %0d overruns, %0d missed marks", cycle,
+             count_underrun.sum(), count_overrun.sum(), count_missed.sum());
+    marker_period   = 0;
+    mark_period_reg = '0;
+    foreach (unmark_tau[e]) unmark_tau[e].delete();
     data_random = 1'b0;
     pend_cal.valid = 1'b0;
     pend_mask.valid = 1'b0;
@@ -1195,11 +1729,16 @@ module tb_dln_ingress;
     gap_permille = 0;
     data_random = 1'b0;
     ident_on = 1'b0;
+    ident_skip = '0;
     ready_seen = '0;
+    mark_period_reg = '0;
     pending_release_cycle = -1;
     latency_seen = -1;
     latency_errors = 0;
-    for (int e = 0; e < N_ELEM; e++) source_offset[e] = 0;
+    for (int e = 0; e < N_ELEM; e++) begin
+      source_offset[e] = 0;
+      stall_left[e] = 0;
+    end
     clear_counters();
     model_reset();
 
@@ -1218,6 +1757,16 @@ module tb_dln_ingress;
     scenario_resync_early_marker();
     scenario_sync_during_alignment();
     scenario_reset_mid_traffic();
+    scenario_slip_early();
+    scenario_slip_late();
+    scenario_slip_unmarked();
+    scenario_slip_gaps();
+    scenario_slip_link_drop();
+    scenario_slip_sync_cycle();
+    scenario_slip_disabled_lane();
+    scenario_slip_off();
+    scenario_slip_rounded_period();
+    scenario_slip_pulse_between_copies();
     scenario_soak(SOAK_CYCLES);
 
     step(10);
