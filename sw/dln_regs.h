@@ -13,6 +13,7 @@
 #define DLN_REG_SYNC_TIME_LO     0x010u
 #define DLN_REG_SYNC_TIME_HI     0x014u
 #define DLN_REG_LINK_DROP_CYCLES 0x018u
+#define DLN_REG_LANE_MARK_PERIOD 0x058u
 #define DLN_REG_TIME_LO          0x01Cu
 #define DLN_REG_TIME_HI          0x020u
 #define DLN_REG_COMMIT_TIME_LO   0x024u
@@ -46,6 +47,7 @@
 #define DLN_REG_UNDERRUNS(e)     (0x204u + 16u * (uint32_t)(e))
 #define DLN_REG_OVERRUNS(e)      (0x208u + 16u * (uint32_t)(e))
 #define DLN_REG_LINK_DROPS(e)    (0x20Cu + 16u * (uint32_t)(e))
+#define DLN_REG_MISSED_MARKS(e)  (0x400u + 4u * (uint32_t)(e))
 
 #define DLN_ID_VALUE 0x444C4E01u
 
@@ -72,6 +74,11 @@
 /* LINK_DROP_CYCLES */
 #define DLN_LINK_DROP_CYCLES_MASK  0x0000FFFFu
 #define DLN_LINK_DROP_CYCLES_RESET 64u
+
+/* LANE_MARK_PERIOD: 0 turns the slip check off, other values round down to a power
+   of two of at least 64 */
+#define DLN_LANE_MARK_PERIOD_MASK  0x0000FFFFu
+#define DLN_LANE_MARK_PERIOD_MIN   64u
 
 /* Targets in COMMIT, CANCEL, PENDING and AXI_OPEN */
 #define DLN_TGT_USER(b)      (1u << (uint32_t)(b))
