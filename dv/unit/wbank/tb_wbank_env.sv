@@ -685,7 +685,7 @@ module tb_wbank_env
   // Addresses outside the map answer zero with PSLVERR and write nothing
   task automatic test_unmapped();
     logic [11:0] holes[$] = '{
-        12'h058,
+        12'h060,
         12'h07C,
         12'h09C,
         12'h0A8,
@@ -696,7 +696,7 @@ module tb_wbank_env
         12'h13C,
         12'h1A0,
         12'h1FC,
-        12'h400,
+        12'h480,
         12'hFFC,
         12'h001,
         12'h00E,
