@@ -191,7 +191,8 @@ its own marked beat, and the entry written P writes after it is the lane's expec
 Because every lane starts from the beat with time ``SYNC_TIME``, the expected slots of an
 in-time lane hold the samples with times ``SYNC_TIME + k P``. The check runs on every
 entry written from the release cycle until the next sync pulse. No expected slot can fall
-before the release, because a lane holds at most 32 entries then and P is at least 64.
+before the release, because a lane writes at most 33 entries before it and P is at least
+64.
 
 Each lane is in one of three states:
 
@@ -246,8 +247,9 @@ takes a new reference, in which case it is P writes after that marked beat.
 
 A marked beat that comes d samples late therefore counts one underrun, either at the
 expected slot (which then holds the real beat d samples before the mark) or, if that slot
-held a gap and d is less than P/2, at the marked beat itself. A marked beat that comes d
-samples early (the lane skipped d samples) counts one overrun. Because the lane takes the
+held a gap and d is less than P/2, at the marked beat itself. If that slot held a gap and
+d is P/2 or more, the marked beat counts as an overrun. A marked beat that comes early
+(the lane skipped samples) counts one overrun. Because the lane takes the
 counted marked beat as its new reference, every slip is counted once and a second slip
 is counted again. A gap in the expected slot decides nothing: the lane counts a missed
 mark and checks the next mark. An expected slot that holds a real unmarked beat counts
@@ -256,7 +258,7 @@ one underrun every period until a marked beat comes.
 An underrun increments the lane's ``UNDERRUNS`` counter and an overrun its ``OVERRUNS``
 counter, and both set ``IRQ_STATUS.LANE_ERR``. A missed mark increments
 ``MISSED_MARKS`` and sets no interrupt. All three are counted in the cycle in which the
-entry is written, which is up to 31 cycles before its sample is popped. After an
+entry is written, which precedes the pop of its sample by the lane's FIFO level. After an
 underrun or overrun the lane keeps running with its samples off in time, and the block
 never realigns on its own, so firmware must re-sync.
 
