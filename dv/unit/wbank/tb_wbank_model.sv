@@ -117,6 +117,7 @@ module tb_wbank_model
   logic            [    N_ELEM-1:0] lane_en;
   logic            [          63:0] sync_time;
   logic            [          15:0] link_drop;
+  logic            [          15:0] mark_period;
   logic            [          31:0] time_hi;
   logic            [          63:0] commit_time;
   logic            [          31:0] commit_word;
@@ -199,6 +200,7 @@ module tb_wbank_model
     lane_en        = '1;
     sync_time      = '0;
     link_drop      = 16'd64;
+    mark_period    = '0;
     time_hi        = '0;
     commit_time    = '0;
     commit_word    = '0;
@@ -295,6 +297,7 @@ module tb_wbank_model
       12'h04C: value = 32'(mask_active);
       12'h050: value = 32'(irq_status);
       12'h054: value = 32'(irq_enable);
+      12'h058: value = 32'(mark_period);
       12'h0A0: value = 32'(delta);
       12'h0A4: value = 32'(r_floor);
       default: begin
@@ -544,6 +547,7 @@ module tb_wbank_model
       12'h010: sync_time[31:0] = {pwdata[31:4], 4'd0};
       12'h014: sync_time[63:32] = pwdata;
       12'h018: link_drop = pwdata[15:0];
+      12'h058: mark_period = pwdata[15:0];
       12'h024: commit_time[31:0] = pwdata;
       12'h028: commit_time[63:32] = pwdata;
       12'h02C: begin
