@@ -106,7 +106,7 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
   lose a block (counted and flagged).
 - `ctl_regs` (both builds) still checks `LANE_MARK_PERIOD` (0x058) and, in the large
   build, `MISSED_MARKS` (0x400, 0x40C) as unmapped addresses, which the register map now
-  assigns, so it fails on those six accesses until its list of holes is updated.
+  assigns, so it fails on the accesses to those addresses until its list of holes is updated.
 - The snapshot unit's and solver's bound checkers are not bound in the top-level
   testbench. The solver's delay-RAM check fired there in the first rounds after reset, and
   the cause (the checker's start-up or a real read before write) has not been analysed.
