@@ -1308,15 +1308,23 @@ module tb_dln_ingress;
   endtask
 
   task automatic scenario_slip_early();
-    int under [N_ELEM] = '{default: 0};
-    int over  [N_ELEM] = '{default: 0};
+    int under[N_ELEM] = '{default: 0};
+    int over[N_ELEM] = '{default: 0};
     int missed[N_ELEM] = '{default: 0};
+    longint when;
     start_scenario("marked beats early after skipped samples");
     align_periodic(64, 16'd100, '1, 24);
     ident_skip[3] = 1'b1;
     ident_skip[8] = 1'b1;
     ident_on = 1'b1;
-    step(2 * 64);
+    // Mask lane 3, which is still checked
+    mask_next = '0;
+    mask_next[3] = 1'b1;
+    when = longint'(time_base.now) + 80;
+    pend_mask = '{valid: 1'b1, gen: time_base.gen, time_at: when, epoch: 8'd30};
+    wait_time(when + 4);
+    check(mask_active[3] && count_mask_applied == 1, "lane 3 not masked");
+    step(64);
     // Skip 5 samples on lane 3 and 40 on lane 8, each counted once
     wait_lane_phase(3, 10);
     source_offset[3] -= 5;
@@ -1328,6 +1336,12 @@ module tb_dln_ingress;
     over[8]  = 1;
     check_slips("early marks", under, over, missed);
     check(ident_checked > 400, "other lanes not checked in time");
+    // Unmask for what follows
+    mask_next = '0;
+    when = longint'(time_base.now) + 80;
+    pend_mask = '{valid: 1'b1, gen: time_base.gen, time_at: when, epoch: 8'd31};
+    wait_time(when + 4);
+    check(mask_active == '0, "mask not cleared");
   endtask
 
   task automatic scenario_slip_late();

@@ -78,7 +78,7 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
-| ingress (one lane) | 11,998 | 291 ps |
+| ingress (one lane) | 12,200 | 317 ps |
 | afb (one element) | 100,817 | 522 ps |
 | cmac_sum (one 32-term beam sum) | 164,767 | 216 ps |
 | comb control | 20,959 | 597 ps |
