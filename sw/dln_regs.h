@@ -80,6 +80,11 @@
 #define DLN_LINK_DROP_CYCLES_MASK  0x0000FFFFu
 #define DLN_LINK_DROP_CYCLES_RESET 64u
 
+/* LANE_MARK_PERIOD: 0 turns the slip check off, other values round down to a power
+   of two of at least 64 */
+#define DLN_LANE_MARK_PERIOD_MASK  0x0000FFFFu
+#define DLN_LANE_MARK_PERIOD_MIN   64u
+
 /* Targets in COMMIT, CANCEL, PENDING and AXI_OPEN */
 #define DLN_TGT_USER(b)      (1u << (uint32_t)(b))
 #define DLN_TGT_AUX          0x00000100u
