@@ -42,6 +42,8 @@ module dln_qrd
   localparam int unsigned N_OFF = N_AUX - 1;
   localparam int unsigned STATE_DEPTH = N_AUX * N_PROB;
   localparam int unsigned LAT = QRD_CELL_LAT;
+  localparam int unsigned CAP_W = 2;
+  localparam int unsigned N_CAP = 1 << CAP_W;
 
   if (N_USER < 2 || N_PROB > QRD_N_SLOT || N_AUX < 2 || N_AUX > QRD_N_PASS || N_AUX > MAX_AUX
       || (1 << ROW_IDX_W) != N_AUX) begin : g_param_check
@@ -105,6 +107,7 @@ module dln_qrd
   logic         [                 N_USER-1:0]            beam_pending;
 
   // Problem and beam state
+  logic         [                 N_PROB-1:0]            live_q;
   logic         [                 N_PROB-1:0]            pending_q;
   logic         [                 N_PROB-1:0]            pending_d;
   logic         [                 N_PROB-1:0]            problem_fault_q;
@@ -112,6 +115,12 @@ module dln_qrd
   logic         [                 N_USER-1:0]            fault_d;
   logic         [                 N_USER-1:0]            fault_q;
   logic         [                 N_USER-1:0][N_AUX-1:0] aux_sel_q;
+  logic         [                 N_USER-1:0]            waiting_q;
+
+  // Update counts
+  logic         [            QRD_COUNT_W-1:0]            count_rd_data;
+  logic         [            QRD_COUNT_W-1:0]            count_p1;
+  logic         [                  N_CAP-1:0]            few_updates_q;
 
   // Operand stage
   logic                                                  valid_p1;
@@ -151,6 +160,7 @@ module dln_qrd
   logic                                                  done_held;
   dln_wgt_t     [                  N_AUX-1:0]            done_weight;
   logic                                                  done_valid;
+  logic                                                  done_hold;
   logic                                                  post_req_q;
   logic         [                 USER_W-1:0]            post_beam_q;
   logic         [                 N_USER-1:0]            flip_wait_q;
@@ -177,11 +187,13 @@ module dln_qrd
     aux_p0           <= snap_qrd_issue.aux[N_AUX-1:0];
   end
 
-  // Passes beyond N_AUX and slots beyond the problems stay idle
-  assign accept_p0 = issue_valid_p0 && int'(issue_pass_p0) < N_AUX
-      && int'(issue_problem_p0) < N_PROB;
+  // Passes beyond N_AUX and slots beyond the problems stay idle. A later pass runs only
+  // once its problem has run a pass 0 since reset, because until then its rotated vector
+  // and rows were never written.
   assign problem_p0 = issue_problem_p0[PROB_W-1:0];
   assign pass_p0 = issue_pass_p0[ROW_IDX_W-1:0];
+  assign accept_p0 = issue_valid_p0 && int'(issue_pass_p0) < N_AUX
+      && int'(issue_problem_p0) < N_PROB && (pass_p0 == '0 || live_q[problem_p0]);
   assign beam_p0 = problem_p0[PROB_W-1:SUB_W];
   assign pair_p0 = problem_p0[SUB_W-1:1];
   assign pass0_p0 = accept_p0 && pass_p0 == '0;
@@ -264,6 +276,15 @@ module dln_qrd
     end
   end
 
+  // Mark problems whose pass 0 has run since reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else if (pass0_p0) begin
+      live_q[problem_p0] <= 1'b1;
+    end
+  end
+
   // Restart, fault and selection state; after reset every problem restarts before use
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,10 +331,43 @@ module dln_qrd
       .wr_en_i  (wb_valid && int'(wb_ctrl.pass) != N_AUX - 1),
       .wr_addr_i(wb_ctrl.problem),
       .wr_data_i(wb_delay),
-      .rd_en_i  (accept_p0),
+      .rd_en_i  (accept_p0 && pass_p0 != '0),
       .rd_addr_i(problem_p0),
       .rd_data_o(delay_rd_data)
   );
+
+  // Count applied updates since the restart; a skip adds none
+  dln_ram_1r1w #(
+      .DEPTH(N_PROB),
+      .WIDTH(QRD_COUNT_W)
+  ) u_count_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (valid_p1 && ctrl_p1.pass == '0),
+      .wr_addr_i(ctrl_p1.problem),
+      .wr_data_i(count_p1),
+      .rd_en_i  (pass0_p0),
+      .rd_addr_i(problem_p0),
+      .rd_data_o(count_rd_data)
+  );
+
+  always_comb begin
+    if (ctrl_p1.restart) begin
+      count_p1 = QRD_COUNT_W'(!ctrl_p1.skip);
+    end else if (ctrl_p1.skip || int'(count_rd_data) >= QRD_MIN_UPDATES) begin
+      count_p1 = count_rd_data;
+    end else begin
+      count_p1 = count_rd_data + 1'b1;
+    end
+  end
+
+  // Note which captured problems rest on too few updates, by bank and slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      few_updates_q <= '0;
+    end else if (valid_p1 && ctrl_p1.pass == '0 && ctrl_p1.capture) begin
+      few_updates_q[ctrl_p1.problem[CAP_W-1:0]] <= int'(count_p1) < QRD_MIN_UPDATES;
+    end
+  end
 
   // Scale the snapshot into the R format
   always_comb begin
@@ -458,6 +512,7 @@ module dln_qrd
 
   // Write solved weights, collect the valid mask and post at the end of the window
   assign done_valid = done && active_q[done_beam] && !wbank_qrd_reset[done_beam];
+  assign done_hold  = done_held || few_updates_q[done_subband[CAP_W-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,12 +529,12 @@ module dln_qrd
         if (window_start[u]) begin
           mask_q[u] <= '0;
         end else if (done_valid && int'(done_beam) == u) begin
-          mask_q[u] <= mask_q[u] | (N_SUB'(!done_held) << done_subband);
-          held_event[u] <= done_held;
+          mask_q[u] <= mask_q[u] | (N_SUB'(!done_hold) << done_subband);
+          held_event[u] <= done_hold;
         end
       end
       if (done_valid) begin
-        qrd_canc_wr_en <= !done_held && !flip_wait_q[done_beam];
+        qrd_canc_wr_en <= !done_hold && !flip_wait_q[done_beam];
         if (done_subband == SUB_W'(N_SUB - 1)) begin
           post_req_q  <= !spoil_d[done_beam] && !fault_q[done_beam];
           post_beam_q <= done_beam;
@@ -527,6 +582,21 @@ module dln_qrd
     end
   end
 
+  // Wait for a post after each restart
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        if (wbank_qrd_reset[u]) begin
+          waiting_q[u] <= 1'b1;
+        end else if (post_event[u]) begin
+          waiting_q[u] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Status and events
   always_comb begin
     for (int unsigned u = 0; u < N_USER; u++) begin
@@ -541,6 +611,7 @@ module dln_qrd
       qrd_wbank_stat <= '0;
     end else begin
       for (int unsigned u = 0; u < N_USER; u++) begin
+        qrd_wbank_stat[u].waiting     <= waiting_q[u];
         qrd_wbank_stat[u].fault       <= fault_q[u];
         qrd_wbank_stat[u].fault_event <= fault_event[u];
         qrd_wbank_stat[u].skip_event  <= skip_event[u];

@@ -36,7 +36,7 @@ module dln_qrd_bsub
 );
 
   localparam int unsigned BUF_DEPTH = 4 * N_AUX;
-  localparam int unsigned MUL_LAT = 3;
+  localparam int unsigned MUL_LAT = 4;
   localparam int unsigned FIN_LAT = 6;
   localparam int unsigned STEP_MAC = 2;
   localparam int unsigned STEP_ACC = STEP_MAC + MUL_LAT + N_OFF;
@@ -88,6 +88,11 @@ module dln_qrd_bsub
   logic signed [    QRD_R_W-1:0]               mac_r_re;
   logic signed [    QRD_R_W-1:0]               mac_r_im;
   sol_t                                        mac_w;
+  logic                                        mac_valid_p0;
+  logic                                        mac_first_p0;
+  logic signed [    QRD_R_W-1:0]               mac_r_re_p0;
+  logic signed [    QRD_R_W-1:0]               mac_r_im_p0;
+  sol_t                                        mac_w_p0;
   logic        [            1:0]               mac_valid_p;
   logic        [            1:0]               mac_first_p;
   logic                                        mac_valid_p3;
@@ -271,12 +276,19 @@ module dln_qrd_bsub
     end
   end
 
+  // Register the operands. The select and the multiply do not fit in one stage together.
+  always_ff @(posedge clk_i) begin
+    mac_r_re_p0 <= mac_r_re;
+    mac_r_im_p0 <= mac_r_im;
+    mac_w_p0    <= mac_w;
+  end
+
   // Partial products, with R split into a signed high and an unsigned low half
   always_ff @(posedge clk_i) begin
     logic [3:0][  QRD_R_W-1:0] r_part;
     logic [3:0][QRD_SOL_W-1:0] w_part;
-    r_part = {mac_r_im, mac_r_re, mac_r_im, mac_r_re};
-    w_part = {mac_w.re, mac_w.im, mac_w.im, mac_w.re};
+    r_part = {mac_r_im_p0, mac_r_re_p0, mac_r_im_p0, mac_r_re_p0};
+    w_part = {mac_w_p0.re, mac_w_p0.im, mac_w_p0.im, mac_w_p0.re};
     for (int unsigned i = 0; i < 4; i++) begin
       part_hi_p1[i] <= PROD_W'($signed(r_part[i][QRD_R_W-1:16]) * $signed(w_part[i]));
       part_lo_p1[i] <= PROD_W'($signed({1'b0, r_part[i][15:0]}) * $signed(w_part[i]));
@@ -299,13 +311,17 @@ module dln_qrd_bsub
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      mac_valid_p0 <= 1'b0;
+      mac_first_p0 <= 1'b0;
       mac_valid_p  <= '0;
       mac_first_p  <= '0;
       mac_valid_p3 <= 1'b0;
       mac_first_p3 <= 1'b0;
     end else begin
-      mac_valid_p  <= {mac_valid_p[0], mac_valid};
-      mac_first_p  <= {mac_first_p[0], mac_valid && step_q == STEP_CNT_W'(STEP_MAC)};
+      mac_valid_p0 <= mac_valid;
+      mac_first_p0 <= mac_valid && step_q == STEP_CNT_W'(STEP_MAC);
+      mac_valid_p  <= {mac_valid_p[0], mac_valid_p0};
+      mac_first_p  <= {mac_first_p[0], mac_first_p0};
       mac_valid_p3 <= mac_valid_p[1];
       mac_first_p3 <= mac_first_p[1];
     end

@@ -23,6 +23,10 @@ package dln_qrd_pkg;
   localparam int unsigned QRD_LAMBDA_MIN = 6;
   localparam int unsigned QRD_LAMBDA_MAX = 12;
 
+  // Applied updates a problem needs before its solution is posted
+  localparam int unsigned QRD_MIN_UPDATES = 32;
+  localparam int unsigned QRD_COUNT_W = $clog2(QRD_MIN_UPDATES + 1);
+
   // Back-substitution formats
   localparam int unsigned QRD_SOL_W = 18;
   localparam int unsigned QRD_SOL_FRAC = 14;
@@ -56,6 +60,7 @@ package dln_qrd_pkg;
 
   // Per-beam status for the register file; the events are one-cycle pulses
   typedef struct packed {
+    logic waiting;
     logic fault;
     logic fault_event;
     logic skip_event;

@@ -269,7 +269,8 @@ module dln_regfile
         end else if (out_drop_hit) begin
           read_data = out_drop_count[user_index];
         end else if (solver_status_hit) begin
-          read_data[SOLVER_FAULT] = qrd_wbank_stat[user_index].fault;
+          read_data[SOLVER_FAULT]   = qrd_wbank_stat[user_index].fault;
+          read_data[SOLVER_WAITING] = qrd_wbank_stat[user_index].waiting;
         end else if (skips_hit) begin
           read_data = skips_count[user_index];
         end else if (faults_hit) begin

@@ -81,6 +81,7 @@ package dln_wbank_pkg;
 
   // SOLVER_STATUS fields
   localparam int unsigned SOLVER_FAULT = 0;
+  localparam int unsigned SOLVER_WAITING = 1;
 
   // IRQ_STATUS and IRQ_ENABLE bits
   localparam int unsigned IRQ_COMMIT_ERR = 0;

@@ -143,7 +143,8 @@
 #define DLN_R_FLOOR_RESET    0x800u
 
 /* SOLVER_STATUS */
-#define DLN_SOLVER_STATUS_FAULT 0x00000001u
+#define DLN_SOLVER_STATUS_FAULT   0x00000001u
+#define DLN_SOLVER_STATUS_WAITING 0x00000002u
 
 /* Weight loader address map on the AXI4 port, 4 KiB per region */
 #define DLN_AXI_REGION_SIZE    0x1000u

@@ -167,6 +167,8 @@ def check_posts(sc, history, rounded, posts, onset):
     worst_err = 0.0
     worst_db = 0.0
     compared = 0
+    young_held = 0
+    first_valid = 0
     print(f"{'beam':>4} {'window':>6} {'valid':>5} {'held':>4} {'max rel err':>11} "
           f"{'max bound':>9} {'max excess dB':>13}")
     for post, (beam, start) in zip(posts, seen):
@@ -178,14 +180,22 @@ def check_posts(sc, history, rounded, posts, onset):
             p = beam * qm.N_SUB + k
             n = start + k // 2
             r, z, jmin = history[n][0][p], history[n][1][p], history[n][2][p]
+            updates = int(history[n][4][p])
             diag = np.diag(r).real
             selected = [(sel >> a) & 1 for a in range(sc.n_aux)]
             low = [d < sc.floor for d, s in zip(diag, selected) if s]
             near = [abs(d / sc.floor - 1) < FLOOR_MARGIN for d, s in zip(diag, selected) if s]
             valid = bool(post["mask"] >> k & 1)
-            if not any(near) and valid == any(low):
+            if updates < qm.MIN_UPDATES:
+                young_held += 1
+                if valid:
+                    fail(f"beam {beam} subband {k} (round {n}): valid with {updates} updates "
+                         f"since its restart")
+            elif not any(near) and valid == any(low):
                 fail(f"beam {beam} subband {k}: valid bit {int(valid)} but float diagonals "
                      f"{'are' if any(low) else 'are not'} below the floor")
+            if valid and updates == qm.MIN_UPDATES:
+                first_valid += 1
             if not valid:
                 continue
             rec.r[p], rec.z[p] = r, z
@@ -222,6 +232,19 @@ def check_posts(sc, history, rounded, posts, onset):
     print(f"check: {len(posts)} posts ({len(expected)} expected), {compared} weight sets, "
           f"worst relative error {worst_err:.2e}, worst excess power {worst_db:.4f} dB "
           f"(bound {POWER_EXCESS_DB} dB)")
+    print(f"check: {young_held} posted subbands had fewer than {qm.MIN_UPDATES} updates, "
+          f"{first_valid} were valid at exactly {qm.MIN_UPDATES}")
+    if young_held == 0 or first_valid == 0:
+        fail("the scenario does not post subbands on both sides of the update threshold")
+
+
+def check_held(sc, events, posts):
+    """Every subband missing from a post was held and counted in HELD."""
+    counts = {c[0]: c[1:] for c in events["C"]}
+    for u in range(sc.n_user):
+        posted = sum(qm.N_SUB - bin(p["mask"]).count("1") for p in posts if p["beam"] == u)
+        if counts[u][1] < posted:
+            fail(f"beam {u}: {counts[u][1]} held events for {posted} subbands missing from posts")
 
 
 def check_events(sc, events, onset):
@@ -328,6 +351,7 @@ def main():
     events = read_events(folder)
     check_posts(sc, history, rounded, posts, onset)
     check_events(sc, events, onset)
+    check_held(sc, events, posts)
     check_state(sc, history, folder)
     if failures:
         print(f"check: FAILED with {len(failures)} failures")

@@ -58,6 +58,7 @@ module dln_qrd_chk
 
   longint unsigned                                        cycle_q;
   longint unsigned                                        delay_written_q[N_PROB];
+  logic            [               N_PROB-1:0]            delay_valid_q;
   longint unsigned                                        reset_at_q     [N_USER];
   logic            [               N_USER-1:0][N_SUB-1:0] solved_q;
   logic            [               N_USER-1:0][N_SUB-1:0] written_q;
@@ -67,6 +68,9 @@ module dln_qrd_chk
   logic            [QRD_PASS_W+QRD_PROB_W-1:0]            issue_slot_q;
   logic            [QRD_PASS_W+QRD_PROB_W-1:0]            issue_gap_q;
   longint unsigned                                        delay_age;
+  logic            [               PROB_W-1:0]            state_wr_problem;
+  logic                                                   state_wr_later;
+  longint unsigned                                        chain_age;
 
   // Track writes, solves, resets and faults per window
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -79,6 +83,7 @@ module dln_qrd_chk
       solved_q     <= '0;
       written_q    <= '0;
       fault_seen_q <= '0;
+      delay_valid_q <= '0;
       for (int unsigned p = 0; p < N_PROB; p++) begin
         delay_written_q[p] <= '0;
       end
@@ -96,6 +101,7 @@ module dln_qrd_chk
       end
       if (delay_wr_en) begin
         delay_written_q[delay_wr_addr] <= cycle_q;
+        delay_valid_q[delay_wr_addr]   <= 1'b1;
       end
       for (int unsigned u = 0; u < N_USER; u++) begin
         if (window_start[u]) begin
@@ -119,6 +125,9 @@ module dln_qrd_chk
   end
 
   assign delay_age = cycle_q - delay_written_q[delay_rd_addr];
+  assign state_wr_problem = state_wr_addr[PROB_W-1:0];
+  assign state_wr_later = state_wr_addr >= STATE_W'(N_PROB);
+  assign chain_age = cycle_q - delay_written_q[state_wr_problem];
 
   // Issue schedule: every valid issue sits on the slot of a free-running 1024-cycle round
   issue_on_schedule :
@@ -132,10 +141,18 @@ module dln_qrd_chk
       wbank_qrd_reset
   ));
 
-  // The rotated vector is read after its write and within 128 cycles of it
+  // The rotated vector is read after its write since reset and within 128 cycles of it
   delay_written_before_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      delay_rd_en && delay_rd_needed |-> delay_age >= 1 && delay_age < QRD_N_SLOT);
+      delay_rd_en && delay_rd_needed |->
+      delay_valid_q[delay_rd_addr] && delay_age >= 1 && delay_age < QRD_N_SLOT);
+
+  // A row after the first is written only by the pass that follows its problem's previous
+  // pass, which wrote the rotated vector exactly one pass slot before
+  state_row_follows_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_wr_en && state_wr_later |->
+      delay_valid_q[state_wr_problem] && chain_age == QRD_N_SLOT);
 
   delay_no_collision :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

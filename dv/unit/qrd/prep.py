@@ -23,6 +23,7 @@ BUILDS = {
         "burst_beam": 3, "burst_subbands": range(4, 8), "burst_rounds": (70, 130),
         "resets": [(100, 80, 2), (140, 0, 3), (191, 1000, 0)],
         "skips": [(130, 0, 5), (50, 1, 8)],
+        "young": {"beam": 3, "window": 176, "counts": {0: 31, 1: 32, 10: 31, 11: 32, 30: 31, 31: 32}},
     },
     "small": {
         "n_user": 2, "n_aux": 4,
@@ -33,6 +34,7 @@ BUILDS = {
         "burst_beam": 1, "burst_subbands": range(8, 12), "burst_rounds": (100, 160),
         "resets": [(70, 10, 0), (170, 40, 1)],
         "skips": [(20, 0, 3), (40, 1, 30)],
+        "young": {"beam": 1, "window": 208, "counts": {12: 31, 13: 32, 30: 31, 31: 32}},
     },
 }
 
@@ -67,8 +69,29 @@ def build_scenario(build="large"):
 
     for rnd, beam, sub in cfg["skips"]:
         sc.skip[rnd, beam * qm.N_SUB + sub] = True
+    add_young_skips(sc, cfg["young"])
     sc.burst = [cfg["burst_beam"] * qm.N_SUB + s for s in cfg["burst_subbands"]]
     return sc
+
+
+def add_young_skips(sc, young):
+    """Skip snapshots after the beam's last restart so that chosen subbands enter the window
+    with a given number of applied updates. The skips fall outside the beam's own windows,
+    where they would stop the post."""
+    beam, window = young["beam"], young["window"]
+    resets = [r for r in sc.resets if r[2] == beam and r[0] < window]
+    for sub, target in young["counts"].items():
+        p = beam * qm.N_SUB + sub
+        start = max(sc.restart_round(p, r) for r in resets)
+        capture = window + sub // 2
+        free = [n for n in range(start + 1, window)
+                if (n % qm.PERIOD) // qm.WIN_ROUNDS != beam and not sc.skip[n, p]]
+        needed = capture - start + 1 - int(sc.skip[start:capture + 1, p].sum()) - target
+        if needed < 0 or needed > len(free):
+            raise SystemExit(f"prep: cannot bring subband {sub} of beam {beam} to {target} updates")
+        sc.skip[free[-needed:] if needed else [], p] = True
+        print(f"prep: beam {beam} subband {sub} skips {needed} rounds to enter round {capture} "
+              f"with {target} updates")
 
 
 def pack(value):

@@ -9,6 +9,7 @@ R_FRAC = 8
 R_LIMIT = 2.0 ** (27 - 1 - R_FRAC)
 WIN_ROUNDS = 16
 PERIOD = 64
+MIN_UPDATES = 32
 
 
 class Scenario:

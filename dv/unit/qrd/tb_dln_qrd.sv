@@ -15,6 +15,10 @@ module tb_dln_qrd;
   localparam int unsigned MAX_RESETS = 32;
   localparam int unsigned FLIP_DELAY = 5;
   localparam int unsigned STATE_DEPTH = N_AUX * N_PROB;
+  localparam int unsigned PROB_W = $clog2(N_PROB);
+  localparam int unsigned N_PHASE = 10;
+  localparam int unsigned RESET_PHASE[N_PHASE] = '{0, 1, 2, 3, 127, 128, 129, 517, 895, 1023};
+  localparam int unsigned SWEEP_ROUNDS = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -85,6 +89,13 @@ module tb_dln_qrd;
   int flip_at[N_USER];
   int post_file;
   int event_file;
+  bit counting = 1'b0;
+
+  // Reset sweep bookkeeping
+  bit sweeping = 1'b0;
+  int release_cycle;
+  int first_pass0[N_PROB];
+  int sweep_writes;
 
   task automatic fail(input string message);
     errors++;
@@ -166,9 +177,14 @@ module tb_dln_qrd;
     post_file  = $fopen("posts.txt", "w");
     event_file = $fopen("events.txt", "w");
 
+    reset_sweep();
+
+    rst_n <= 1'b0;
+    issue <= '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
+    counting = 1'b1;
 
     for (int t = 0; t < rounds * ROUND; t++) begin
       logic [N_USER-1:0] resets;
@@ -198,6 +214,67 @@ module tb_dln_qrd;
     finish_test();
   end
 
+  // Release the solver's reset at several phases of the free-running issue schedule, and
+  // check that no later pass of a problem writes a row before that problem's first pass 0
+  task automatic reset_sweep();
+    int t;
+    t = 0;
+    for (int k = 0; k < N_PHASE; k++) begin
+      int hold;
+      hold = 0;
+      rst_n <= 1'b0;
+      sweeping = 1'b0;
+      while (hold < 8 || t % ROUND != RESET_PHASE[k]) begin
+        @(posedge clk);
+        issue <= make_issue(t % (SWEEP_ROUNDS * ROUND));
+        t++;
+        hold++;
+      end
+      for (int p = 0; p < N_PROB; p++) begin
+        first_pass0[p] = -1;
+      end
+      sweep_writes = 0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      sweeping = 1'b1;
+      release_cycle = cycle;
+      for (int n = 0; n < SWEEP_ROUNDS * ROUND + QRD_N_SLOT; n++) begin
+        issue <= make_issue(t % (SWEEP_ROUNDS * ROUND));
+        if (t % ROUND < QRD_N_SLOT && t % QRD_N_SLOT < N_PROB && first_pass0[t % QRD_N_SLOT] < 0)
+        begin
+          first_pass0[t%QRD_N_SLOT] = cycle;
+        end
+        t++;
+        @(posedge clk);
+      end
+      if (sweep_writes != N_AUX * N_PROB) begin
+        fail($sformatf("reset at phase %0d: %0d row writes in the third round, expected %0d",
+                       RESET_PHASE[k], sweep_writes, N_AUX * N_PROB));
+      end
+      $display("tb: reset released at phase %0d, %0d row writes in the third round",
+               RESET_PHASE[k], sweep_writes);
+    end
+    sweeping = 1'b0;
+  endtask
+
+  // Check every row write of the sweep against the first pass 0 of its problem
+  always @(posedge clk) begin
+    if (sweeping && rst_n && dut.u_state_ram.wr_en_i) begin
+      int row;
+      int problem;
+      row = int'(dut.u_state_ram.wr_addr_i) / N_PROB;
+      problem = int'(dut.u_state_ram.wr_addr_i) % N_PROB;
+      if (row > 0 && (first_pass0[problem] < 0 ||
+                      cycle - first_pass0[problem] < row * QRD_N_SLOT)) begin
+        fail($sformatf("row %0d of problem %0d written before its pass 0 after reset", row,
+                       problem));
+      end
+      if (cycle - release_cycle >= 2 * ROUND && cycle - release_cycle < 3 * ROUND) begin
+        sweep_writes++;
+      end
+    end
+  end
+
   // Canceller model: shadow weights, posts and the flip acknowledgement
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -208,7 +285,7 @@ module tb_dln_qrd;
       end
     end
 
-    if (rst_n && wr_en) begin
+    if (counting && wr_en) begin
       writes++;
       if (flip_at[wr_beam] >= cycle) begin
         fail($sformatf("weight write to beam %0d before its flip", wr_beam));
@@ -217,7 +294,7 @@ module tb_dln_qrd;
       written[wr_beam][wr_subband] = 1'b1;
     end
 
-    if (rst_n && post_en) begin
+    if (counting && post_en) begin
       posts++;
       $fwrite(post_file, "P %0d %0d %08x\n", issue_cycle, post_beam, post_mask);
       for (int k = 0; k < N_SUB; k++) begin
@@ -245,16 +322,16 @@ module tb_dln_qrd;
     end
 
     for (int u = 0; u < N_USER; u++) begin
-      if (rst_n && zero[u]) begin
+      if (counting && zero[u]) begin
         zero_pulses[u]++;
         written[u] = '0;
         $fwrite(event_file, "Z %0d %0d\n", issue_cycle, u);
       end
-      if (rst_n && stat[u].fault != fault_seen[u]) begin
+      if (counting && stat[u].fault != fault_seen[u]) begin
         $fwrite(event_file, "F %0d %0d %0d\n", issue_cycle, u, stat[u].fault);
         fault_seen[u] = stat[u].fault;
       end
-      if (rst_n) begin
+      if (counting) begin
         event_count[u][0] += int'(stat[u].post_event);
         event_count[u][1] += int'(stat[u].held_event);
         event_count[u][2] += int'(stat[u].skip_event);
