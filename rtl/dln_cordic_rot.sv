@@ -16,65 +16,41 @@ module dln_cordic_rot #(
     output logic signed [WIDTH-1:0] y_o
 );
 
-  logic [WIDTH-1:0] x_start;
-  logic [WIDTH-1:0] y_start;
-  logic [ITER:1][WIDTH-1:0] x_p;
-  logic [ITER:1][WIDTH-1:0] y_p;
+  logic [ITER:0][WIDTH-1:0] x_p;
+  logic [ITER:0][WIDTH-1:0] y_p;
 
   // Apply the quarter turn chosen by the vectoring cell
   if (PREROT) begin : g_pre
-    always_ff @(posedge clk_i) begin
-      if (!pre_i[0]) begin
-        x_start <= x_i;
-        y_start <= y_i;
-      end else if (!pre_i[1]) begin
-        x_start <= y_i;
-        y_start <= -x_i;
-      end else begin
-        x_start <= -y_i;
-        y_start <= x_i;
-      end
-    end
+    dln_cordic_quarter #(
+        .WIDTH(WIDTH)
+    ) u_quarter (
+        .clk_i(clk_i),
+        .x_i  (x_i),
+        .y_i  (y_i),
+        .pre_i(pre_i),
+        .x_o  (x_p[0]),
+        .y_o  (y_p[0])
+    );
   end else begin : g_no_pre
     logic [1:0] pre_unused;
     assign pre_unused = pre_i;
-    assign x_start    = x_i;
-    assign y_start    = y_i;
+    assign x_p[0]     = x_i;
+    assign y_p[0]     = y_i;
   end
 
   // Follow the vectoring cell's micro-rotations
   for (genvar k = 0; k < ITER; k++) begin : g_iter
-    logic signed [WIDTH-1:0] x_cur;
-    logic signed [WIDTH-1:0] y_cur;
-    logic signed [WIDTH-1:0] x_shift;
-    logic signed [WIDTH-1:0] y_shift;
-    logic        [WIDTH-1:0] x_round;
-    logic        [WIDTH-1:0] y_round;
-
-    if (k == 0) begin : g_first
-      assign x_cur   = x_start;
-      assign y_cur   = y_start;
-      assign x_round = '0;
-      assign y_round = '0;
-    end else begin : g_next
-      assign x_cur   = x_p[k];
-      assign y_cur   = y_p[k];
-      assign x_round = WIDTH'(x_cur[k-1]);
-      assign y_round = WIDTH'(y_cur[k-1]);
-    end
-
-    assign x_shift = x_cur >>> k;
-    assign y_shift = y_cur >>> k;
-
-    always_ff @(posedge clk_i) begin
-      if (dir_i[k]) begin
-        x_p[k+1] <= x_cur - y_shift - y_round;
-        y_p[k+1] <= y_cur + x_shift + x_round;
-      end else begin
-        x_p[k+1] <= x_cur + y_shift + y_round;
-        y_p[k+1] <= y_cur - x_shift - x_round;
-      end
-    end
+    dln_cordic_stage #(
+        .WIDTH(WIDTH),
+        .SHIFT(k)
+    ) u_stage (
+        .clk_i(clk_i),
+        .x_i  (x_p[k]),
+        .y_i  (y_p[k]),
+        .dir_i(dir_i[k]),
+        .x_o  (x_p[k+1]),
+        .y_o  (y_p[k+1])
+    );
   end
 
   assign x_o = x_p[ITER];

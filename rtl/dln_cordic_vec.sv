@@ -15,78 +15,52 @@ module dln_cordic_vec #(
     output logic signed [WIDTH-1:0] x_o
 );
 
-  logic [WIDTH-1:0] x_start;
-  logic [WIDTH-1:0] y_start;
-  logic [ITER:1][WIDTH-1:0] x_p;
-  logic [ITER-1:1][WIDTH-1:0] y_p;
+  logic [ITER:0][WIDTH-1:0] x_p;
+  logic [ITER-1:0][WIDTH-1:0] y_p;
+  logic [WIDTH-1:0] y_last_unused;
 
   // Fold the left half-plane into the right one
   if (PREROT) begin : g_pre
     assign pre_o = {y_i[WIDTH-1], x_i[WIDTH-1]};
 
-    always_ff @(posedge clk_i) begin
-      if (!pre_o[0]) begin
-        x_start <= x_i;
-        y_start <= y_i;
-      end else if (!pre_o[1]) begin
-        x_start <= y_i;
-        y_start <= -x_i;
-      end else begin
-        x_start <= -y_i;
-        y_start <= x_i;
-      end
-    end
+    dln_cordic_quarter #(
+        .WIDTH(WIDTH)
+    ) u_quarter (
+        .clk_i(clk_i),
+        .x_i  (x_i),
+        .y_i  (y_i),
+        .pre_i(pre_o),
+        .x_o  (x_p[0]),
+        .y_o  (y_p[0])
+    );
   end else begin : g_no_pre
-    assign pre_o   = 2'b00;
-    assign x_start = x_i;
-    assign y_start = y_i;
+    assign pre_o  = 2'b00;
+    assign x_p[0] = x_i;
+    assign y_p[0] = y_i;
   end
 
-  // Micro-rotations towards y = 0, each shift rounded by its carry-in
+  // Micro-rotations towards y = 0; the last residual y is not needed
   for (genvar k = 0; k < ITER; k++) begin : g_iter
-    logic signed [WIDTH-1:0] x_cur;
-    logic signed [WIDTH-1:0] y_cur;
-    logic signed [WIDTH-1:0] x_shift;
-    logic signed [WIDTH-1:0] y_shift;
-    logic        [WIDTH-1:0] x_round;
-    logic        [WIDTH-1:0] y_round;
+    logic [WIDTH-1:0] y_next;
 
-    if (k == 0) begin : g_first
-      assign x_cur   = x_start;
-      assign y_cur   = y_start;
-      assign x_round = '0;
-      assign y_round = '0;
-    end else begin : g_next
-      assign x_cur   = x_p[k];
-      assign y_cur   = y_p[k];
-      assign x_round = WIDTH'(x_cur[k-1]);
-      assign y_round = WIDTH'(y_cur[k-1]);
-    end
+    assign dir_o[k] = y_p[k][WIDTH-1];
 
-    assign dir_o[k] = y_cur[WIDTH-1];
-    assign x_shift  = x_cur >>> k;
-    assign y_shift  = y_cur >>> k;
+    dln_cordic_stage #(
+        .WIDTH(WIDTH),
+        .SHIFT(k)
+    ) u_stage (
+        .clk_i(clk_i),
+        .x_i  (x_p[k]),
+        .y_i  (y_p[k]),
+        .dir_i(dir_o[k]),
+        .x_o  (x_p[k+1]),
+        .y_o  (y_next)
+    );
 
-    always_ff @(posedge clk_i) begin
-      if (dir_o[k]) begin
-        x_p[k+1] <= x_cur - y_shift - y_round;
-      end else begin
-        x_p[k+1] <= x_cur + y_shift + y_round;
-      end
-    end
-
-    // The last residual y is not needed
     if (k + 1 < ITER) begin : g_residual
-      always_ff @(posedge clk_i) begin
-        if (dir_o[k]) begin
-          y_p[k+1] <= y_cur + x_shift + x_round;
-        end else begin
-          y_p[k+1] <= y_cur - x_shift - x_round;
-        end
-      end
+      assign y_p[k+1] = y_next;
     end else begin : g_last
-      logic [2*WIDTH-1:0] x_last_unused;
-      assign x_last_unused = {x_shift, x_round};
+      assign y_last_unused = y_next;
     end
   end
 

@@ -32,6 +32,8 @@ rtl/dln_commit_ctrl.sv
 rtl/dln_wbank_tables.sv
 rtl/dln_wbank.sv
 rtl/dln_snap.sv
+rtl/dln_cordic_stage.sv
+rtl/dln_cordic_quarter.sv
 rtl/dln_cordic_vec.sv
 rtl/dln_cordic_rot.sv
 rtl/dln_qrd_gain.sv
