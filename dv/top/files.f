@@ -19,3 +19,7 @@ dv/unit/afb/dln_afb_chk.sv
 dv/unit/afb/dln_afb_bind.sv
 dv/unit/sfb/dln_sfb_chk.sv
 dv/unit/sfb/dln_sfb_bind.sv
+dv/unit/snap/dln_snap_chk.sv
+dv/unit/snap/dln_snap_bind.sv
+dv/unit/qrd/dln_qrd_chk.sv
+dv/unit/qrd/dln_qrd_bind.sv

@@ -130,6 +130,8 @@ virtual class adp_base extends ctl_base;
   localparam bit [11:0] REG_HELD = 12'h180;
   localparam bit [11:0] REG_POSTS = 12'h190;
   localparam int unsigned IRQ_SOLVER_FAULT = 10;
+  localparam int unsigned STATUS_FAULT = 0;
+  localparam int unsigned STATUS_WAITING = 1;
   localparam bit [31:0] DELTA_RESET = 32'h400;
   localparam bit [31:0] R_FLOOR_RESET = 32'h800;
   localparam bit [31:0] R_FLOOR_ALL = 32'h3FF_FFFF;
@@ -400,7 +402,7 @@ virtual class adp_base extends ctl_base;
       read_counter("held", REG_HELD + 12'(4 * b), b, held_total[b]);
       read_counter("canc_sat", REG_CANC_SAT + 12'(4 * b), b, canc_sat_total[b]);
       env.read_reg(REG_SOLVER_STATUS + 12'(4 * b), value);
-      solver_status_seen[b] |= value;
+      solver_status_seen[b] |= value & (32'd1 << STATUS_FAULT);
     end
     for (int b = 0; b < env.n_user + env.n_aux; b++)
       read_counter("comb_sat", REG_COMB_SAT + 12'(4 * b), b, comb_sat_total[b]);

@@ -84,7 +84,8 @@ class adp_burst extends adp_base;
     watch_until(again_time[env.n_user-1] + 3 * ROUND);
     for (int b = 0; b < env.n_user; b++) begin
       env.read_reg(REG_SOLVER_STATUS + 12'(4 * b), value);
-      dln_report::check_eq(value, 0, $sformatf("SOLVER_STATUS[%0d] after the reset", b));
+      dln_report::check_eq(value, 32'd1 << STATUS_WAITING, $sformatf(
+                           "SOLVER_STATUS[%0d] after the reset", b));
       meta($sformatf("again_time_b%0d", b), again_time[b]);
     end
     env.write_reg(REG_IRQ_STATUS, 32'd1 << IRQ_SOLVER_FAULT);
@@ -97,6 +98,10 @@ class adp_burst extends adp_base;
     for (int b = 0; b < env.n_user; b++) if (good[b] > last_good) last_good = good[b];
     watch_until(last_good + 2048 + 2 * WINDOW);
     env.wait_cycles(800);
+    for (int b = 0; b < env.n_user; b++) begin
+      env.read_reg(REG_SOLVER_STATUS + 12'(4 * b), value);
+      dln_report::check_eq(value, 0, $sformatf("SOLVER_STATUS[%0d] after its first post", b));
+    end
     check_clean_solver("after the recovery reset");
     for (int b = 0; b < env.n_user; b++) check_no_holds(b, again_time[b]);
     void'(dln_report::check(env.sys.irq === 1'b0, "irq_o high after the recovery"));
