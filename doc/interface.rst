@@ -308,9 +308,11 @@ canceller weights for a beam every 64 rounds.
 * The forgetting factor of beam ``u`` is ``1 - 2^-LAMBDA_SHIFT``, with ``LAMBDA_SHIFT``
   from 6 to 12 (other values are clamped).
 * Beam ``u`` posts in rounds ``16 u`` to ``16 u + 15`` of every 64, from two problems per
-  round. Every subband whose selected diagonal is at least ``R_FLOOR`` gets new weights,
-  the others are held and count in ``HELD``. The posted subbands switch together at a
-  frame start, and ``POSTS`` counts the post.
+  round. A subband gets new weights when every selected diagonal is at least ``R_FLOOR``
+  and its problem has applied at least 32 updates since its last restart, counting the
+  update of the round in which it is taken. A skipped snapshot is not an update. The other
+  subbands are held and count in ``HELD``. The posted subbands switch together at a frame
+  start, and ``POSTS`` counts the post.
 * A CORDIC overflow faults its problem, sets ``SOLVER_STATUS.FAULT`` and
   ``IRQ_STATUS.SOLVER_FAULT``, and counts in ``FAULTS``. A post window that saw a fault or
   a skipped snapshot of the beam does not post, so the beam's weights freeze until it is
@@ -750,7 +752,9 @@ saturate at all ones and clear on read.
      - RO
      - 0
      - 0 ``FAULT``: a problem of user beam ``u`` is faulted, cleared by the beam's
-       reset. 1 ``WAITING``: the beam's solver has restarted and has not posted since
+       reset. 1 ``WAITING``: the beam's solver has restarted and has not posted since.
+       It is set by an adapt reset, an auxiliary switch or any other restart of the
+       beam, and cleared by the beam's next post. A reset of the block clears it
    * - 0x100 + 4 b
      - ``COMB_SAT[b]``
      - RC

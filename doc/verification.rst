@@ -12,12 +12,10 @@ tests were written from the interface specification without reading the RTL.
 
 Every test runs with assertions on, from random initial state, on a fixed seed listed in
 ``dv/top/tests.list``. The top-level testbench also binds the unit checkers of the
-ingress, analysis bank, beamformer, canceller, synthesis bank and weight bank, so their
-assertions (one weight epoch per frame at the beamformer and canceller outputs among
-them) hold in every top-level test. The snapshot unit's and solver's checkers run in their
-unit tests only: they assume that unit testbench's start-up, and the solver's delay-RAM
-check fired in the first rounds after reset at the top level, which has not been analysed
-yet. ``make test`` runs them all and ends with a pass and fail count.
+ingress, analysis bank, beamformer, snapshot unit, solver, canceller, synthesis bank and
+weight bank, so their assertions (one weight epoch per frame at the beamformer and
+canceller outputs among them) hold in every top-level test. ``make test`` runs them all
+and ends with a pass and fail count.
 Tests that fail and are kept as known issues are listed in ``dv/known_issues.list`` and
 in the README.
 

@@ -5,6 +5,7 @@ class adp_burst extends adp_base;
   localparam longint BURST_ROUNDS = 40;
   localparam longint QUIET_ROUNDS = 20;
   localparam longint RECOVER_ROUNDS = 112;
+  localparam longint SETTLED_ROUNDS = 52;
   localparam longint WINDOW = 8192;
   localparam real BURST_AMPLITUDE = 100000.0;
   localparam real BURST_FREQ = 100.0e6;
@@ -16,7 +17,7 @@ class adp_burst extends adp_base;
 
   virtual task run();
     longint enable_time = sync_time + ENABLE_AFTER;
-    longint latest_burst = enable_time + (3 + 82 + 12) * ROUND;
+    longint latest_burst = enable_time + (3 + SETTLED_ROUNDS + 64 + 12) * ROUND;
     longint end_time = latest_burst + (BURST_ROUNDS + QUIET_ROUNDS + RECOVER_ROUNDS + 64 + 20) * ROUND;
     longint keep_from = enable_time + (27 + BURST_ROUNDS + QUIET_ROUNDS + RECOVER_ROUNDS - 8) * ROUND;
     longint reset_time[MAX_USER];
@@ -49,7 +50,10 @@ class adp_burst extends adp_base;
     env.write_reg(REG_IRQ_ENABLE, 32'd1 << IRQ_SOLVER_FAULT);
     env.wait_time(enable_time);
     begin_adaptation(reset_time);
-    wait_good_posts(enable_time, 0, latest_burst - 12 * ROUND, good);
+
+    // Wait for posts from windows that start 32 updates after the restart, because earlier
+    // windows hold their subbands and leave the weights at zero
+    wait_good_posts(enable_time, SETTLED_ROUNDS, latest_burst - 12 * ROUND, good);
 
     // Start the burst ten rounds after the latest post. Every beam then has a stretch of fixed
     // weights before it, and every beam's next window overlaps it.

@@ -86,14 +86,11 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
 | sfb (one beam) | 59,206 | 162 ps |
 | wbank (reduced) | 95,848 | 381 ps |
 | snap | 11,998 | 824 ps |
-| qrd (without its cell array) | 42,869 | -188 ps |
-| qrd boundary and internal cells | 66,342 and 109,079 | 760 ps and 827 ps |
+| qrd (without its cell array) | 47,127 | 468 ps |
+| qrd boundary and internal cells | 66,215 and 108,997 | 785 ps and 789 ps |
 
 ## Known issues
 
-- The solver's back-substitution misses the 2170 ps clock by 188 ps at the slow corner
-  (`make synth`). The path runs from the row index through the operand selection into the
-  partial-product multiply in one stage, and needs one more register stage there.
 - The beam weight tables are 32 x 128-bit RAMs, exactly at the 4,096-bit limit below which
   arrays stay as flops, so the large build carries about 4 million cells of table flops.
 - Masking an element while a beam's canceller is converged lowers that beam's SINR by 16 to
@@ -106,9 +103,6 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
   lose a block (counted and flagged).
 - The ingress underrun and overrun counters after release cannot be reached, because a
   released lane writes and pops one entry every cycle.
-- The snapshot unit's and solver's bound checkers are not bound in the top-level
-  testbench. The solver's delay-RAM check fired there in the first rounds after reset, and
-  the cause (the checker's start-up or a real read before write) has not been analysed.
 - Not built yet: the per-beam power meter, coverage, formal proofs, the mutant table and
   run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
   the large build only, and most adaptive tests run the large build only.
