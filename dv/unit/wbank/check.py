@@ -111,7 +111,7 @@ def main():
            and macros.get("DLN_ADAPT_AUX_SEL_MASK") == 0xFF << int(aux_low.group(1)),
            "DLN_ADAPT_AUX_SEL")
     status_fields = re.findall(r"(?<![:\d])(\d+) ``(\w+)``", by_name["SOLVER_STATUS[u]"][4])
-    expect(len(status_fields) == 1, "SOLVER_STATUS fields")
+    expect(len(status_fields) == 2, "SOLVER_STATUS fields")
     for position, field in status_fields:
         expect(macros.get(f"DLN_SOLVER_STATUS_{field}") == 1 << int(position),
                f"DLN_SOLVER_STATUS_{field}")

@@ -383,9 +383,15 @@ module tb_wbank_env
       ev_stat[u].held_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       ev_stat[u].post_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       if (!rst_n) begin
-        ev_stat[u].fault <= 1'b0;
-      end else if (event_rate != 0 && ($urandom % 1000 < event_rate)) begin
-        ev_stat[u].fault <= !ev_stat[u].fault;
+        ev_stat[u].fault   <= 1'b0;
+        ev_stat[u].waiting <= 1'b0;
+      end else begin
+        if (event_rate != 0 && ($urandom % 1000 < event_rate)) begin
+          ev_stat[u].fault <= !ev_stat[u].fault;
+        end
+        if (event_rate != 0 && ($urandom % 1000 < event_rate)) begin
+          ev_stat[u].waiting <= !ev_stat[u].waiting;
+        end
       end
     end
   end

@@ -301,7 +301,8 @@ module tb_wbank_model
         if (addr >= 12'h080 && addr < 12'h080 + 4 * N_USER) begin
           value = adapt[(addr-12'h080)/4];
         end else if (addr >= 12'h0B0 && addr < 12'h0B0 + 4 * N_USER) begin
-          value = 32'(solver_stat[(addr-12'h0B0)/4].fault);
+          value = {30'd0, solver_stat[(addr-12'h0B0)/4].waiting,
+                   solver_stat[(addr-12'h0B0)/4].fault};
         end else if (addr >= 12'h160 && addr < 12'h160 + 4 * N_USER) begin
           value = sat_count(skips_count[(addr-12'h160)/4]);
         end else if (addr >= 12'h170 && addr < 12'h170 + 4 * N_USER) begin
