@@ -93,14 +93,11 @@ an earlier run without that step.
 | wbank, large build (weight tables: 552 fakeregfile_32x46 macros, 45,492 um2) | 52,019 | 239 ps |
 | wbank, small build (weight tables: 72 fakeregfile_32x46 macros, 5,934 um2) | 20,131 | 505 ps |
 | snap | 11,998 | 824 ps |
-| qrd (without its cell array) | 42,869 | -188 ps |
-| qrd boundary and internal cells | 66,342 and 109,079 | 760 ps and 827 ps |
+| qrd (without its cell array) | 47,127 | 468 ps |
+| qrd boundary and internal cells | 66,215 and 108,997 | 785 ps and 789 ps |
 
 ## Known issues
 
-- The solver's back-substitution misses the 2170 ps clock by 188 ps at the slow corner
-  (`make synth`). The path runs from the row index through the operand selection into the
-  partial-product multiply in one stage, and needs one more register stage there.
 - Masking an element while a beam's canceller is converged lowers that beam's SINR by 16 to
   22 dB until the next post (up to 64 rounds), because mask commits do not reset
   adaptation (`make top TEST=adp_mask`).
@@ -112,9 +109,6 @@ an earlier run without that step.
 - `ctl_regs` (both builds) still checks `LANE_MARK_PERIOD` (0x058) and, in the large
   build, `MISSED_MARKS` (0x400, 0x40C) as unmapped addresses, which the register map now
   assigns, so it fails on the accesses to those addresses until its list of holes is updated.
-- The snapshot unit's and solver's bound checkers are not bound in the top-level
-  testbench. The solver's delay-RAM check fired there in the first rounds after reset, and
-  the cause (the checker's start-up or a real read before write) has not been analysed.
 - Not built yet: coverage, formal proofs, the mutant table and
   run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
   the large build only, and most adaptive tests run the large build only.
