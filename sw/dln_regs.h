@@ -158,9 +158,6 @@
 #define DLN_SOLVER_STATUS_FAULT   0x00000001u
 #define DLN_SOLVER_STATUS_WAITING 0x00000002u
 
-/* LANE_MARK_PERIOD, a power of two of at least 64, or 0 to turn the check off */
-#define DLN_LANE_MARK_PERIOD_MASK 0x0000FFFFu
-
 /* POWER_FRAMES holds log2 of the frames in a power measurement */
 #define DLN_POWER_FRAMES_MASK  0x0000000Fu
 #define DLN_POWER_FRAMES_RESET 10u
