@@ -12,12 +12,10 @@ tests were written from the interface specification without reading the RTL.
 
 Every test runs with assertions on, from random initial state, on a fixed seed listed in
 ``dv/top/tests.list``. The top-level testbench also binds the unit checkers of the
-ingress, analysis bank, beamformer, canceller, power meter, synthesis bank and weight bank,
-so their assertions (one weight epoch per frame at the beamformer and canceller outputs
-among them) hold in every top-level test. The snapshot unit's and solver's checkers run in their
-unit tests only: they assume that unit testbench's start-up, and the solver's delay-RAM
-check fired in the first rounds after reset at the top level, which has not been analysed
-yet. ``make test`` runs them all and ends with a pass and fail count.
+ingress, analysis bank, beamformer, snapshot unit, solver, canceller, power meter, synthesis bank
+and weight bank, so their assertions (one weight epoch per frame at the beamformer and
+canceller outputs among them) hold in every top-level test. ``make test`` runs them all
+and ends with a pass and fail count.
 Tests that fail and are kept as known issues are listed in ``dv/known_issues.list`` and
 in the README. The RAM wrappers are checked on their own, as flops and as tiles of the
 macro simulation models, with random reads, writes and write masks (``make ram-check``,
@@ -224,7 +222,8 @@ test plan.
      - ``c_cancel_ok``, ``c_cancel_late``, ``c_cancel_none``, ``c_sync_cancel``
      - Each cancel outcome, pending commits cancelled by a re-sync
    * - Weight bank
-     - ``c_lane_gap``, ``c_lane_link_drop``, ``c_lane_underrun``, ``c_lane_overrun``
+     - ``c_lane_gap``, ``c_lane_link_drop``, ``c_lane_underrun``, ``c_lane_overrun``,
+       ``c_lane_missed_mark``
      - Each lane error counter
    * - Weight bank
      - ``c_comb_saturation``, ``c_canc_saturation``, ``c_snapshot_skip``,
@@ -242,9 +241,9 @@ test plan.
    * - Synthesis bank
      - ``c_room_drop``, ``c_ended_drop``, ``c_full``
      - Blocks dropped for room and at a re-sync, a full skid buffer
-   * - Solver (unit test)
+   * - Solver
      - ``c_post``, ``c_post_held``, ``c_fault``, ``c_reset_in_window``
      - Posts, a post with held subbands, a CORDIC fault, a reset inside the capture window
-   * - Snapshot unit (unit test)
+   * - Snapshot unit
      - ``c_skip``, ``c_restart``
      - Skipped snapshots, a beam restart

@@ -86,6 +86,7 @@ module dln_wbank_chk
     input logic                       [N_ELEM-1:0] ingress_wbank_underrun,
     input logic                       [N_ELEM-1:0] ingress_wbank_overrun,
     input logic                       [N_ELEM-1:0] ingress_wbank_link_drop,
+    input logic                       [N_ELEM-1:0] ingress_wbank_missed_mark,
     input logic                       [N_BEAM-1:0] comb_wbank_sat,
     input logic                       [N_USER-1:0] canc_wbank_sat,
     input logic                       [N_USER-1:0] snap_wbank_skip,
@@ -429,6 +430,8 @@ module dln_wbank_chk
   cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_underrun != '0);
   c_lane_overrun :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_overrun != '0);
+  c_lane_missed_mark :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_missed_mark != '0);
 
   c_comb_saturation :
   cover property (@(posedge clk_i) disable iff (!rst_ni) comb_wbank_sat != '0);

@@ -415,9 +415,15 @@ module tb_wbank_env
       ev_stat[u].held_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       ev_stat[u].post_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       if (!rst_n) begin
-        ev_stat[u].fault <= 1'b0;
-      end else if (event_rate != 0 && ($urandom % 1000 < event_rate)) begin
-        ev_stat[u].fault <= !ev_stat[u].fault;
+        ev_stat[u].fault   <= 1'b0;
+        ev_stat[u].waiting <= 1'b0;
+      end else begin
+        if (event_rate != 0 && ($urandom % 1000 < event_rate)) begin
+          ev_stat[u].fault <= !ev_stat[u].fault;
+        end
+        if (event_rate != 0 && ($urandom % 1000 < event_rate)) begin
+          ev_stat[u].waiting <= !ev_stat[u].waiting;
+        end
       end
     end
   end
@@ -729,7 +735,7 @@ module tb_wbank_env
   // Addresses outside the map answer zero with PSLVERR and write nothing
   task automatic test_unmapped();
     logic [11:0] holes[$] = '{
-        12'h058,
+        12'h060,
         12'h07C,
         12'h09C,
         12'h0A2,
@@ -738,7 +744,7 @@ module tb_wbank_env
         12'h13C,
         12'h1C0,
         12'h1FC,
-        12'h400,
+        12'h480,
         12'hFFC,
         12'h001,
         12'h00E,
