@@ -13,10 +13,11 @@ VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
                 --x-assign unique --x-initial unique -j $(JOBS) \
                 -CFLAGS "-O1" -Idv/common
 
-# Line, branch and cover-point instrumentation (make coverage sets it)
+# Line, branch and cover-point instrumentation (make coverage sets it). The coverage
+# set-up function is split because GCC takes most of an hour on it whole in the large build.
 COVERAGE    ?=
 ifneq ($(COVERAGE),)
-VL_SIM_FLAGS += --coverage-line --coverage-user dv/coverage/dln_cov.vlt
+VL_SIM_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 dv/coverage/dln_cov.vlt
 endif
 
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))

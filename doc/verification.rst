@@ -186,8 +186,8 @@ The figures are Verilator's own. A line point is a statement block, each arm of 
 ``if``/``else`` and each ``case`` item. A branch point is one arm of a conditional
 operator, or the implicit ``else`` of an ``if`` that has none (the arm that is taken when
 the condition is false). A point counts once, whichever instances, builds and tests
-reached it. The annotated sources in ``coverage/annotate`` of the build directory mark each
-point that no test reached.
+reached it. In the annotated sources in ``coverage/annotate`` of the build directory, a
+line that carries a point no test reached starts with ``%`` or ``~``.
 
 You can exclude a point only through ``dv/coverage/exclusions.txt``, one rule a line with
 the file, the kind of point, a text on the point's source line and the reason. A rule

@@ -31,6 +31,20 @@ def write_points(path, points):
             data.write(f"{key}' {count}\n")
 
 
+def merge_by_source(points):
+    # Drop the instance and module names, which differ between testbenches and builds
+    merged = {}
+    for _, fields, count in points:
+        source = tuple((name, value) for name, value in fields.items() if name not in ("h", "page"))
+        if source in merged:
+            merged[source][2] += count
+        else:
+            key = "C '" + "".join(f"\x01{name}\x02{value}" for name, value in source)
+            key += f"\x01page\x02v_{fields.get('t')}/{os.path.basename(fields.get('f', ''))}"
+            merged[source] = [key, dict(fields), count]
+    return [tuple(point) for point in merged.values()]
+
+
 def read_table(path, columns):
     rows = []
     with open(path) as table:
@@ -54,9 +68,9 @@ def source_line(cache, path, number):
 
 
 def cover_name(fields):
+    module = os.path.splitext(os.path.basename(fields.get("f", "")))[0]
     if fields.get("t") == "covergroup":
-        return fields.get("h", "?")
-    module = fields.get("page", "").split("/", 1)[-1]
+        return f"{module}.{fields.get('h', '?').split('.', 1)[-1]}"
     label = fields.get("o", "cover")
     if label == "cover":
         label = f"line {fields.get('l')}"
@@ -80,6 +94,8 @@ def main():
 
     points = read_points(args.merged)
     print(f"read {len(points)} coverage points from {args.merged}")
+    points = merge_by_source(points)
+    print(f"{len(points)} points after merging instances, testbenches and builds")
     failures = []
 
     # Split RTL line and branch points from cover points
@@ -159,11 +175,13 @@ def main():
     known = {}
     for number, (name, reason) in read_table(args.cover_known, 2):
         known[name] = reason
+    cover_hits = collections.Counter()
+    for _, fields, count in covers:
+        cover_hits[cover_name(fields)] += count
     seen = set()
     print()
     print("cover points:")
-    for _, fields, count in sorted(covers, key=lambda point: cover_name(point[1])):
-        name = cover_name(fields)
+    for name, count in sorted(cover_hits.items()):
         seen.add(name)
         if count > 0:
             note = "hit"
