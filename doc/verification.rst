@@ -190,8 +190,14 @@ reached it. In the annotated sources in ``coverage/annotate`` of the build direc
 line that carries a point no test reached starts with ``%`` or ``~``.
 
 You can exclude a point only through ``dv/coverage/exclusions.txt``, one rule a line with
-the file, the kind of point, a text on the point's source line and the reason. A rule
-that no longer matches any point fails the report, so a stale rule cannot hide new code.
+the file, the kind of point, a text on the point's source line (or the first line of a
+function) and the reason. A rule that no longer matches any point fails the report, so a
+stale rule cannot hide new code. The list holds functions that are evaluated only at
+elaboration, defaults of state machines whose encodings are all named or never loaded,
+code that neither build instantiates, and ``if`` arms that end in ``return``. Verilator
+5.052 never counts such an arm although the function runs. Note that it also gives no
+points to functions in packages (``dln_saturate`` and ``qrd_narrow`` among them), so their
+saturation arms are not measured.
 
 Every cover property and covergroup in the bound checkers and in ``dv/top`` is reported.
 A cover point that no passing test reaches fails the target unless it is listed, with its

@@ -2,6 +2,7 @@
 # RTL coverage report from merged Verilator data
 import argparse
 import collections
+import glob
 import os
 import sys
 
@@ -118,14 +119,33 @@ def main():
     kept = []
     rules = read_table(args.exclusions, 4)
     matches = collections.Counter()
+    spans = {}
+    for number, (file, kind, pattern, _) in rules:
+        if kind != "function":
+            continue
+        path = os.path.normpath(file)
+        source_line(cache, path, 1)
+        lines = cache[path]
+        starts = [index for index, text in enumerate(lines, 1) if pattern in text]
+        if starts:
+            ends = [index for index, text in enumerate(lines, 1)
+                    if index >= starts[0] and "endfunction" in text]
+            spans[number] = (starts[0], ends[0] if ends else starts[0])
     for point, path in rtl:
         fields = point[1]
-        text = source_line(cache, path, int(fields.get("l", "0")))
+        line = int(fields.get("l", "0"))
+        text = source_line(cache, path, line)
         hit_rule = None
         for number, (file, kind, pattern, _) in rules:
-            if os.path.normpath(file) != path or pattern not in text:
+            if os.path.normpath(file) != path:
                 continue
-            if kind not in (fields["t"], "both"):
+            if kind == "function":
+                first, last = spans.get(number, (0, -1))
+                if first <= line <= last:
+                    hit_rule = number
+                    break
+                continue
+            if pattern not in text or kind not in (fields["t"], "both"):
                 continue
             hit_rule = number
             break
@@ -137,8 +157,8 @@ def main():
     print(f"exclusions from {args.exclusions}:")
     for number, (file, kind, pattern, reason) in rules:
         print(f"  {file}: {kind} '{pattern}' ({matches[number]} points): {reason}")
-        if kind not in KINDS + ("both",):
-            failures.append(f"{args.exclusions}:{number}: kind must be line, branch or both")
+        if kind not in KINDS + ("both", "function"):
+            failures.append(f"{args.exclusions}:{number}: kind must be line, branch, both or function")
         if matches[number] == 0:
             failures.append(f"{args.exclusions}:{number}: exclusion matches no point in {file}")
 
@@ -160,6 +180,11 @@ def main():
             row.append(f"{hit:5}/{count:<5} {percent(hit, count):5.1f}%")
         row.append(f"{excluded[(path, 'line')] + excluded[(path, 'branch')]:9}")
         print(" ".join(row))
+    for path in sorted(glob.glob(os.path.join(args.rtl_dir, "*.sv"))):
+        path = os.path.normpath(path)
+        if path not in hits:
+            note = "all points excluded" if any(key[0] == path for key in excluded) else "no points"
+            print(f"{path.ljust(34)} {note}")
     line_pct = percent(*total["line"])
     branch_pct = percent(*total["branch"])
     print(f"{'total':34} {total['line'][0]:5}/{total['line'][1]:<5} {line_pct:5.1f}% "
