@@ -115,6 +115,7 @@ package dln_tb_pkg;
     static int checks = 0;
     static int max_messages = 60;
     static longint unsigned cycle_now = 0;
+    static longint unsigned cycle_limit = 400000;
 
     static function void note(string msg);
       $display("[%0d] %s", cycle_now, msg);

@@ -143,12 +143,12 @@ module tb_top
     finish_test();
   end
 
-  // Stop a test that hangs
+  // Stop a test that hangs; a long test raises dln_report::cycle_limit before it runs
   initial begin
     longint limit;
-    if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = 400000;
-    wait (sys.cycle >= limit);
-    dln_report::error($sformatf("test still running after %0d cycles", limit));
+    if ($value$plusargs("MAX_CYCLES=%d", limit)) dln_report::cycle_limit = limit;
+    wait (sys.cycle >= dln_report::cycle_limit);
+    dln_report::error($sformatf("test still running after %0d cycles", dln_report::cycle_limit));
     finish_test();
   end
 

@@ -4,6 +4,8 @@
 class adp_scene extends dln_scene_pkg::dln_scene;
   longint gate_first[];
   longint gate_last[];
+  longint mute_first[];
+  longint mute_last[];
   int track_slot[];
   int tracked_count = 0;
   real part_scale = 16.0;
@@ -19,10 +21,14 @@ class adp_scene extends dln_scene_pkg::dln_scene;
     build();
     gate_first = new[sources.size()];
     gate_last  = new[sources.size()];
+    mute_first = new[sources.size()];
+    mute_last  = new[sources.size()];
     track_slot = new[sources.size()];
     foreach (gate_first[s]) begin
       gate_first[s] = 0;
       gate_last[s]  = 64'sh7FFF_FFFF_FFFF_FFFF;
+      mute_first[s] = 1;
+      mute_last[s]  = 0;
       track_slot[s] = -1;
     end
   endfunction
@@ -31,6 +37,12 @@ class adp_scene extends dln_scene_pkg::dln_scene;
   function void gate(int s, longint first, longint last);
     gate_first[s] = first;
     gate_last[s]  = last;
+  endfunction
+
+  // Silence source s at sample indices first to last
+  function void mute(int s, longint first, longint last);
+    mute_first[s] = first;
+    mute_last[s]  = last;
   endfunction
 
   function void track(int s);
@@ -59,7 +71,8 @@ class adp_scene extends dln_scene_pkg::dln_scene;
       real past_re[2*dln_scene_pkg::HISTORY];
       real past_im[2*dln_scene_pkg::HISTORY];
       int unsigned head;
-      bit live = longint'(time_now) >= gate_first[s] && longint'(time_now) <= gate_last[s];
+      bit live = longint'(time_now) >= gate_first[s] && longint'(time_now) <= gate_last[s] &&
+          !(longint'(time_now) >= mute_first[s] && longint'(time_now) <= mute_last[s]);
       source.step();
       if (!live) continue;
       past_re = source.history_re;
@@ -248,7 +261,7 @@ virtual class adp_base extends ctl_base;
     return source_count++;
   endfunction
 
-  function void add_interferers();
+  virtual function void add_interferers();
     void'(add_cw(cw_u, cw_v, interferer_rms, cw_freq));
     void'(add_wideband(wideband_u, wideband_v, interferer_rms, wideband_offset, wideband_width));
   endfunction
@@ -302,7 +315,7 @@ virtual class adp_base extends ctl_base;
     for (int k = 0; k < N_SUB; k++) begin
       for (int e = 0; e < MAX_ELEM; e++) begin
         words[k][e] = region[32*k+e];
-        $fwrite(fd, "%h\n", words[k][e]);
+        if (fd != 0) $fwrite(fd, "%h\n", words[k][e]);
       end
     end
     env.load_user(beam, words);
@@ -316,7 +329,7 @@ virtual class adp_base extends ctl_base;
     for (int k = 0; k < N_SUB; k++) begin
       for (int e = 0; e < MAX_ELEM; e++) begin
         words[k][e] = region[32*k+e];
-        $fwrite(fd, "%h\n", words[k][e]);
+        if (fd != 0) $fwrite(fd, "%h\n", words[k][e]);
       end
     end
     env.load_aux(aux, words);
@@ -422,7 +435,7 @@ virtual class adp_base extends ctl_base;
   endfunction
 
   // Read POSTS and SKIPS every 256 cycles and the rest every 4096
-  task watch_step();
+  virtual task watch_step();
     sample_counters(watch_tick % 16 != 0);
     watch_tick++;
     env.wait_cycles(256);
@@ -543,7 +556,8 @@ virtual class adp_base extends ctl_base;
     for (int b = 0; b < env.n_user; b++) begin
       dln_report::check_eq(skips_total[b], 0, $sformatf("SKIPS[%0d] %s", b, when));
       dln_report::check_eq(faults_total[b], 0, $sformatf("FAULTS[%0d] %s", b, when));
-      dln_report::check_eq(solver_status_seen[b], 0, $sformatf("SOLVER_STATUS[%0d] %s", b, when));
+      dln_report::check_eq(solver_status_seen[b][0], 0, $sformatf("SOLVER_STATUS[%0d].FAULT %s", b,
+                           when));
       dln_report::check_eq(canc_sat_total[b], 0, $sformatf("CANC_SAT[%0d] %s", b, when));
     end
     for (int b = 0; b < env.n_user + env.n_aux; b++)

@@ -84,7 +84,7 @@ class adp_burst extends adp_base;
     watch_until(again_time[env.n_user-1] + 3 * ROUND);
     for (int b = 0; b < env.n_user; b++) begin
       env.read_reg(REG_SOLVER_STATUS + 12'(4 * b), value);
-      dln_report::check_eq(value, 0, $sformatf("SOLVER_STATUS[%0d] after the reset", b));
+      dln_report::check_eq(value[0], 0, $sformatf("SOLVER_STATUS[%0d].FAULT after the reset", b));
       meta($sformatf("again_time_b%0d", b), again_time[b]);
     end
     env.write_reg(REG_IRQ_STATUS, 32'd1 << IRQ_SOLVER_FAULT);
@@ -162,8 +162,8 @@ class adp_burst extends adp_base;
       dln_report::check_eq(irq_seen[IRQ_SOLVER_FAULT], 1, "IRQ_STATUS.SOLVER_FAULT after a fault");
       void'(dln_report::check(env.sys.irq === 1'b1, "irq_o low with SOLVER_FAULT enabled and set"));
     end else begin
-      dln_report::check_eq(solver_status_seen[beam], 0, $sformatf(
-                           "SOLVER_STATUS[%0d] without a fault", beam));
+      dln_report::check_eq(solver_status_seen[beam][0], 0, $sformatf(
+                           "SOLVER_STATUS[%0d].FAULT without a fault", beam));
     end
     post_times(beam, burst_start, times);
     foreach (times[i]) begin

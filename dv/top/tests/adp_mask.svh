@@ -1,31 +1,45 @@
 // Masked element test
 
-class adp_mask extends adp_base;
+class adp_mask extends adp_restart_base;
   localparam longint ENABLE_AFTER = 4096;
   localparam longint GOOD_ROUNDS = 48;
-  localparam longint SEARCH_ROUNDS = 112;
-  localparam longint RECOVER_ROUNDS = 112;
+  localparam longint SEARCH_ROUNDS = 116;
+  localparam longint TRACK_ROUNDS = 192;
   localparam longint WINDOW = 8192;
+
+  longint change_time;
 
   virtual function string name();
     return "adp_mask";
   endfunction
 
-  virtual task run();
+  // Drop one element at a frame boundary without resetting adaptation
+  virtual task change_array();
     int drop_elem = (env.n_elem > 19) ? 19 : 5;
+    env.write_reg(REG_MASK_SHADOW, 32'd1 << drop_elem);
+    change_time = env.commit_time(1024);
+    env.commit_ok(32'd1 << TGT_MASK, change_time, 8'd2);
+    meta("mask_element", drop_elem);
+    meta("mask_time", change_time);
+  endtask
+
+  virtual task run();
     longint enable_time = sync_time + ENABLE_AFTER;
-    longint end_time = enable_time + (3 + SEARCH_ROUNDS + 11 + RECOVER_ROUNDS + 64 + 20) * ROUND;
+    longint end_time = enable_time + (3 + SEARCH_ROUNDS + 12 + TRACK_ROUNDS + 64 + 20) * ROUND;
     longint keep_from = enable_time + (GOOD_ROUNDS - 8) * ROUND;
     longint reset_time[MAX_USER];
     longint good_before[MAX_USER];
     longint good_after[MAX_USER];
-    longint mask_time;
-    longint last_good = 0;
+    longint last_good;
     longint first_before = 64'sh7FFF_FFFF_FFFF_FFFF;
 
-    // Place users and interferers, and shorten the memory so that the solver tracks the change
+    wall_start = clock_seconds();
+    raise_cycle_limit(600000);
+
+    // Place users and interferers, and adapt with a long memory
     default_layout();
-    lambda_shift = 6;
+    shared_layout();
+    lambda_shift = 9;
     new_scene(11);
     for (int b = 0; b < env.n_user; b++) void'(add_user(user_u[b], user_v[b], user_offset[b]));
     add_interferers();
@@ -38,49 +52,61 @@ class adp_mask extends adp_base;
     align();
     commit_settled(env.all_user_targets() | (32'd1 << TGT_AUX), 8'd1);
 
-    // Converge on the full array
+    // Converge on the whole array
     env.wait_time(enable_time);
-    begin_adaptation(reset_time);
-    wait_good_posts(enable_time, GOOD_ROUNDS, enable_time + SEARCH_ROUNDS * ROUND, good_before);
-    for (int b = 0; b < env.n_user; b++) if (good_before[b] > last_good) last_good = good_before[b];
-
-    // Mask one element without resetting adaptation
+    begin_selected(reset_time);
+    converge_all(enable_time, GOOD_ROUNDS, enable_time + SEARCH_ROUNDS * ROUND, good_before,
+                 last_good);
     watch_until(last_good + 2048 + WINDOW);
-    env.write_reg(REG_MASK_SHADOW, 32'd1 << drop_elem);
-    mask_time = env.commit_time(1024);
-    env.commit_ok(32'd1 << TGT_MASK, mask_time, 8'd2);
+    check_clean_solver("before the change");
 
-    // Track the change for the recovery rounds
-    wait_good_posts(mask_time, RECOVER_ROUNDS, mask_time + (RECOVER_ROUNDS + 64) * ROUND,
-                    good_after);
-    last_good = 0;
-    for (int b = 0; b < env.n_user; b++) if (good_after[b] > last_good) last_good = good_after[b];
-    watch_until(last_good + 2048 + 2 * WINDOW);
+    // Change the array; every beam restarts and keeps its weights until its next post
+    change_array();
+    dln_report::note($sformatf("%s: array changes at %0d", name(), change_time));
+
+    // Track the change until each beam's last post within 256 updates of it
+    converge_all(change_time, TRACK_ROUNDS, change_time + (TRACK_ROUNDS + 66) * ROUND,
+                 good_after, last_good);
+    watch_until(last_good + 2048 + WINDOW + 1024);
     env.wait_cycles(800);
 
-    // Check that no post went missing and nothing was skipped, as the mask resets nothing
-    check_clean_solver("across the mask");
+    // Check the restart from the status and the posts
     for (int b = 0; b < env.n_user; b++) begin
       longint times[$];
-      post_times(b, enable_time, times);
-      for (int i = 1; i < times.size(); i++)
+      dln_report::check_eq(faults_total[b], 0, $sformatf("FAULTS[%0d]", b));
+      check_waiting(b, change_time, env.time_now(), "the array change");
+      post_times(b, change_time, times);
+      if (times.size() > 0) begin
+        dln_report::measure($sformatf("%s_first_post_rounds_b%0d", name(), b),
+                            real'(times[0] - change_time) / ROUND);
+        void'(dln_report::check(
+            times[0] - change_time >= (WINDOW_ROUNDS - 1) * ROUND,
+            $sformatf(
+                "beam %0d posted %0d samples after the change, from a window that began before its restart",
+                b,
+                times[0] - change_time)
+        ));
+        meta($sformatf("first_post_after_b%0d", b), times[0]);
+      end
+      dln_report::measure($sformatf("%s_tracked_rounds_b%0d", name(), b),
+                          real'(good_after[b] - change_time) / ROUND);
       void'(dln_report::check(
-          times[i] - times[i-1] <= POST_PERIOD + 1024,
+          good_after[b] - change_time <= 256 * ROUND + 1024,
           $sformatf(
-              "beam %0d missed a post between %0d and %0d (mask at %0d)",
+              "beam %0d measured post at %0d is more than 256 updates after the change",
               b,
-              times[i-1],
-              times[i],
-              mask_time)
+              good_after[b])
       ));
+      dln_report::measure($sformatf("%s_held_b%0d", name(), b),
+                          real'(event_count("held", b, change_time, env.time_now())));
+      dln_report::measure($sformatf("%s_skips_b%0d", name(), b),
+                          real'(event_count("skip", b, change_time, env.time_now())));
     end
-    check_post_rhythm(enable_time);
-    for (int b = 0; b < env.n_user; b++) check_no_holds(b, reset_time[b]);
     check_delivery(env.horizon());
+    report_run_time();
 
     // Hand the run to the float check
-    meta("mask_element", drop_elem);
-    meta("mask_time", mask_time);
+    meta("change_time", change_time);
     for (int b = 0; b < env.n_user; b++) begin
       meta($sformatf("pre_start_b%0d", b), good_before[b] + 1024);
       meta($sformatf("post_start_b%0d", b), good_after[b] + 1024);

@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+"""Canceller outputs while restarts come faster than the stated spacing: zeros after resets and
+auxiliary switches, the weights in use after mask restarts, until the first post after the last"""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import dln_adp as adp  # noqa: E402
+import dln_adp_restart as restart  # noqa: E402
+
+WINDOW = 8192
+MAIN_LIMIT_DB = -45.0
+EDGE = 256
+
+
+def main(folder, cfg, label="adp_fastrestart"):
+    print(f"{label}: reading the {cfg} run in {folder}")
+    run = restart.Run(folder)
+    meta = run.meta
+    count = meta["restarts"]
+    switches = [meta[f"switch_at_{i}"] for i in range(count)]
+    masks = [meta[f"mask_at_{i}"] for i in range(count)]
+    moving = meta["moving_beam"]
+    failures = 0
+
+    for beam in range(run.n_user):
+        first = meta[f"first_restart_b{beam}"]
+        first_post = meta.get(f"first_post_after_b{beam}")
+        if first_post is None:
+            print(f"{label}: beam {beam} never posted after the restarts")
+            failures += 1
+            continue
+        end = (first_post - 2048) // adp.HOP * adp.HOP
+
+        if meta[f"zeroed_b{beam}"]:
+            # The main beam alone, under the user weights active in each stretch
+            edges = [first] + ([s for s in switches if s > first] if beam == moving else []) + [end]
+            worst_error = -300.0
+            for i in range(len(edges) - 1):
+                index = (i + 1) % 2 if beam == moving else 0
+                start, stop = edges[i] + EDGE, edges[i + 1] - (EDGE if i < len(edges) - 2 else 0)
+                error, worst, worst_tag = adp.compare_main(run, beam, start, stop, run.weights(index)[0])
+                print(f"{label}: beam {beam} from {start} to {stop}: error {error:.2f} dB against the main "
+                      f"beam, worst block {worst_tag} at {worst:.2f} dB")
+                worst_error = max(worst_error, error)
+                if error > MAIN_LIMIT_DB or worst > MAIN_LIMIT_DB + 10:
+                    print(f"{label}: beam {beam} is not its main beam alone before its first post")
+                    failures += 1
+            adp.report(f"{label}_main_error_db_b{beam}", worst_error)
+            continue
+
+        # The weights in use before the first mask restart, kept until the first post
+        weights = run.selected(run.weights(0), beam)
+        start, length = restart.window_before(run, beam, masks[0] - adp.fbank.PROTO_LEN - adp.HISTORY)
+        if start is None:
+            print(f"{label}: beam {beam} has no clean window before the mask restarts")
+            failures += 1
+            continue
+        v_pre, fit_pre = adp.Window(run, beam, start, start + length, *weights).fit_weights()
+        adp.report(f"{label}_fit_pre_db_b{beam}", fit_pre)
+        for start in (masks[0] + adp.fbank.PROTO_LEN, end - WINDOW):
+            v_kept, fit_db = adp.Window(run, beam, start, start + WINDOW, *weights).fit_weights()
+            change = restart.weight_change_db(v_kept, v_pre)
+            adp.report(f"{label}_kept_weight_change_db_b{beam}", change)
+            print(f"{label}: beam {beam} from {start}: weights {change:.2f} dB from those before the "
+                  f"restarts (fit {fit_db:.2f} dB)")
+            if change > restart.KEEP_LIMIT_DB:
+                print(f"{label}: beam {beam} did not keep its weights through the mask restarts, "
+                      f"limit {restart.KEEP_LIMIT_DB} dB")
+                failures += 1
+
+    print(f"{label}: " + ("FAILED" if failures else "passed"))
+    return failures == 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) != 3:
+        sys.exit("usage: check_adp_fastrestart.py <run folder> <large|small>")
+    sys.exit(0 if main(sys.argv[1], sys.argv[2]) else 1)
