@@ -137,23 +137,55 @@ Top-level tests
      - Two interferers 30 dB above the noise, output SINR against the optimum for the same
        auxiliary subspace after 256 updates
    * - ``adp_auxswitch``
-     - large
+     - both
      - Auxiliary-set switch while converged, zeroing from the switch frame, re-convergence
    * - ``adp_zeroaux``
-     - large
+     - both
      - All-zero auxiliary input, weights held, no fault
    * - ``adp_burst``
-     - large
+     - both
      - Saturating burst, skipped snapshots, frozen weights, recovery after a reset
    * - ``adp_reset_window``
-     - large
+     - both
      - Adapt reset inside the beam's post window
    * - ``adp_mask``
-     - large
-     - Element masked while converged, dip and recovery
+     - both
+     - Element masked while converged at ``LAMBDA_SHIFT`` 9: the dip with the kept weights
+       until the first post, and the SINR against the optimum for the masked array no later
+       than 256 updates after the mask
+   * - ``adp_calrestart``
+     - both
+     - The same for a calibration commit that turns every element's phase
    * - ``adp_edge``
-     - large
+     - both
      - Interferer on a subband edge
+   * - ``adp_twotone``
+     - both
+     - Two CW interferers 1.8 MHz apart in one subband, SINR against the optimum after 256
+       updates
+   * - ``adp_fault``
+     - both
+     - A burst below full scale on an auxiliary beam's direction that overflows the solver
+       without a skip: ``FAULT``, ``FAULTS``, the interrupt, frozen weights, recovery after a
+       reset
+   * - ``adp_repoint_aux``
+     - both
+     - Re-point of one beam with ``AUX_CHANGED`` naming only its own auxiliary beams: the
+       other beams never wait and keep their SINR, the re-pointed beam is zeroed and
+       converges again
+   * - ``adp_combo``
+     - both
+     - A mask, a re-point and an auxiliary switch in one commit: the re-pointed beam zeroed,
+       the others keep their weights until their first post
+   * - ``adp_fastrestart``
+     - both
+     - Adapt resets, auxiliary restarts and mask restarts every 24 rounds: zeros or kept
+       weights as stated, and a post within the restart spacing after the last one
+   * - ``adp_soak``
+     - both
+     - Re-point with the auxiliary set every 50 us while every beam adapts: every block
+       delivered, commits accepted, the re-pointed beam its main beam alone, the other
+       beams never waiting and keeping their SINR
 
 The adaptive checks in ``dv/py`` fit the weights the block applies from its output and
 compare the output SINR with the Wiener optimum per subband (computed without the desired
@@ -162,8 +194,4 @@ user) and with a float exponentially weighted RLS run on the same snapshots.
 Planned cases
 -------------
 
-* Two CW interferers 1.8 MHz apart in one subband at the top level (the snapshot unit's
-  own test covers the snapshot choice).
-* A directed CORDIC overflow at the top level, to drive ``SOLVER_STATUS.FAULT`` and its
-  interrupt.
-* The adaptive tests on the small build, other than ``adp_converge``, and more seeds.
+* The adaptive tests on more seeds.

@@ -80,7 +80,6 @@ class adp_fault extends adp_restart_base;
     void'(dln_report::check(env.sys.irq === 1'b1, "irq_o low with SOLVER_FAULT enabled and set"));
 
     // Reset every beam, clear the interrupt and adapt again
-    clear_totals();
     for (int b = 0; b < env.n_user; b++)
       adapt(b, 1, 1, lambda_shift, input_shift, aux_sel[b], again_time[b]);
     watch_until(again_time[env.n_user-1] + 3 * ROUND);
@@ -95,6 +94,7 @@ class adp_fault extends adp_restart_base;
     dln_report::check_eq(value[IRQ_SOLVER_FAULT], 0, "IRQ_STATUS.SOLVER_FAULT after clearing it");
     env.wait_cycles(2);
     void'(dln_report::check(env.sys.irq === 1'b0, "irq_o high after the fault was cleared"));
+    clear_totals();
     converge_all(again_time[env.n_user-1], RECOVER_ROUNDS,
                  again_time[env.n_user-1] + (RECOVER_ROUNDS + 64) * ROUND, good, last_good);
     watch_until(last_good + 2048 + 2 * WINDOW);
