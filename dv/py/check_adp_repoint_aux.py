@@ -66,6 +66,9 @@ def main(folder, cfg, label="adp_repoint_aux"):
                 failures += 1
         elif keeps:
             failures += restart.dip(run, beam, after, switch, v_pre, sinr_pre, label)
+        else:
+            failures += restart.dip(run, beam, after, switch, v_pre, sinr_pre, f"{label}_steady",
+                                    required=False)
 
         # Measure after the post that followed the switch
         source = meta["new_source"] if beam == meta["repoint_beam"] else beam

@@ -59,11 +59,12 @@ def weight_change_db(v_new, v_old):
     return adp.db(np.sum(np.abs(v_new - v_old) ** 2) / np.sum(np.abs(v_old) ** 2))
 
 
-def dip(run, beam, weights, change, v_pre, sinr_pre, label, source=None):
+def dip(run, beam, weights, change, v_pre, sinr_pre, label, source=None, required=True):
     """SINR with the weights kept from before the change, from the change until the first post
 
     Returns the number of failures. The weights fitted to the output over the span must be
-    the weights in use before the change.
+    the weights in use before the change. A beam that posts too soon after the change to be
+    measured fails only when the measurement is required.
     """
     source = beam if source is None else source
     after = run.post_times(beam, change)
@@ -72,7 +73,7 @@ def dip(run, beam, weights, change, v_pre, sinr_pre, label, source=None):
     if last - first < SHORTEST:
         print(f"{label}: beam {beam} posted {(after[0] - change) / adp.ROUND:.1f} rounds after the change, "
               f"too soon to measure the kept weights")
-        return 1
+        return 1 if required else 0
     window = adp.Window(run, beam, first, last, *weights, source=source)
     v_dip, fit_db = window.fit_weights()
     sinr_dip = window.sinr(window.y_dut, window.signal(v_dip))
@@ -85,6 +86,6 @@ def dip(run, beam, weights, change, v_pre, sinr_pre, label, source=None):
           f"{first} to {last} with the kept weights")
     if kept > KEEP_LIMIT_DB:
         print(f"{label}: beam {beam} weights after the change differ from those before it by {kept:.2f} dB, "
-              f"limit {KEEP_LIMIT_DB} dB (the restart must keep the weights in use)")
+              f"limit {KEEP_LIMIT_DB} dB (the weights in use must stay until the next post)")
         return 1
     return 0
