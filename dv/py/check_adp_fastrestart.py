@@ -39,7 +39,8 @@ def main(folder, cfg, label="adp_fastrestart"):
             worst_error = -300.0
             for i in range(len(edges) - 1):
                 index = (i + 1) % 2 if beam == moving else 0
-                start, stop = edges[i] + EDGE, edges[i + 1] - (EDGE if i < len(edges) - 2 else 0)
+                start = -(-(edges[i] + EDGE) // adp.HOP) * adp.HOP
+                stop = (edges[i + 1] - (EDGE if i < len(edges) - 2 else 0)) // adp.HOP * adp.HOP
                 error, worst, worst_tag = adp.compare_main(run, beam, start, stop, run.weights(index)[0])
                 print(f"{label}: beam {beam} from {start} to {stop}: error {error:.2f} dB against the main "
                       f"beam, worst block {worst_tag} at {worst:.2f} dB")

@@ -8,7 +8,11 @@ class adp_burst extends adp_base;
   localparam longint WINDOW = 8192;
   localparam real BURST_AMPLITUDE = 100000.0;
   localparam real BURST_FREQ = 100.0e6;
-  localparam int BURST_AUX = 1;
+
+  // Auxiliary beam whose direction carries the burst. The analysis bank saturates each part of
+  // a clipped element at full scale, so only a beam whose weights turn the element phases can
+  // pass full scale. In the small build auxiliary beam 1 looks broadside and cannot.
+  int burst_aux;
 
   virtual function string name();
     return "adp_burst";
@@ -31,10 +35,11 @@ class adp_burst extends adp_base;
 
     // Place users and interferers, and a clipping CW on an auxiliary beam's direction for later
     default_layout();
+    burst_aux = (env.n_elem == 32) ? 1 : 0;
     new_scene(7);
     for (int b = 0; b < env.n_user; b++) void'(add_user(user_u[b], user_v[b], user_offset[b]));
     add_interferers();
-    burst = add_cw(aux_u[BURST_AUX], aux_v[BURST_AUX], BURST_AMPLITUDE, BURST_FREQ);
+    burst = add_cw(aux_u[burst_aux], aux_v[burst_aux], BURST_AMPLITUDE, BURST_FREQ);
     scene.prepare();
     scene.gate(burst, 1, 0);
     for (int b = 0; b < env.n_user; b++) scene.track(b);
@@ -71,7 +76,7 @@ class adp_burst extends adp_base;
     clear_totals();
     watch_until(recover_time - 512);
     void'(dln_report::check(
-        comb_sat_total[env.n_user+BURST_AUX] > 0,
+        comb_sat_total[env.n_user+burst_aux] > 0,
         "the burst did not saturate the auxiliary beam on its direction"
     ));
     for (int b = 0; b < env.n_user; b++) check_frozen(b, burst_start);

@@ -85,9 +85,11 @@ class adp_fastrestart extends adp_restart_base;
       meta($sformatf("switch_at_%0d", i), switch_at[i]);
     end
 
-    // Mask and unmask an element every 24 rounds, restarting every beam
+    // Mask and unmask an element every 24 rounds, restarting every beam. The first mask follows
+    // the last reset by 24 rounds too, so no beam ever gets a longer gap.
     for (int i = 0; i < RESTARTS; i++) begin
-      watch_until((i == 0 ? switch_at[RESTARTS-1] : mask_at[i-1]) + (FAST_ROUNDS - 2) * ROUND);
+      if (i == 0) watch_until(switch_at[RESTARTS-1] + (FAST_ROUNDS / 2 - 2) * ROUND);
+      else watch_until(mask_at[i-1] + (FAST_ROUNDS - 2) * ROUND);
       env.write_reg(REG_MASK_SHADOW, (i % 2 == 0) ? (32'd1 << drop_elem) : 32'd0);
       mask_at[i] = env.commit_time(2048);
       env.commit_ok(32'd1 << TGT_MASK, mask_at[i], 8'(i + 10));
@@ -116,7 +118,7 @@ class adp_fastrestart extends adp_restart_base;
           $sformatf("beam %0d did not post within %0d rounds of its last restart at %0d", b,
                     SPACING_ROUNDS, last_restart)
       ));
-      check_waiting(b, first_restart, env.time_now(), "fast restarts");
+      check_waiting(b, last_restart, env.time_now(), "the last of the fast restarts");
       if (times.size() > 0) begin
         dln_report::measure($sformatf("adp_fastrestart_post_rounds_b%0d", b),
                             real'(times[0] - last_restart) / ROUND);
