@@ -77,7 +77,7 @@ class adp_fastrestart extends adp_restart_base;
       int next = (i + 1) % 2;
       if (i > 0) watch_until(switch_at[i-1] + (FAST_ROUNDS / 2) * ROUND);
       adapt(resetting, 1, 1, lambda_shift, input_shift, aux_sel[resetting], reset_at[i]);
-      load_repoint(moving, look_u[next], look_v[next]);
+      load_repoint_watched(moving, look_u[next], look_v[next]);
       switch_at[i] = (reset_at[i] + (FAST_ROUNDS / 2) * ROUND) & ~64'hF;
       watch_until(switch_at[i] - 2048);
       commit_changed((32'd1 << moving) | (32'd1 << TGT_AUX), changed, switch_at[i], 8'(i + 2));

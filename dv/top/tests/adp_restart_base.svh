@@ -114,6 +114,18 @@ virtual class adp_restart_base extends adp_base;
     $fclose(fd);
   endtask
 
+  // Load the shadows while the counters are still read, so that no post is seen late
+  task load_repoint_watched(int beam, real look_u[$], real look_v[$]);
+    bit loaded = 0;
+    fork
+      begin
+        load_repoint(beam, look_u, look_v);
+        loaded = 1;
+      end
+    join_none
+    while (!loaded) watch_step();
+  endtask
+
   // Load the shadow of the re-pointed beam and of the whole auxiliary set
   task load_repoint(int beam, real look_u[$], real look_v[$]);
     load_steered(beam, look_u[beam], look_v[beam], 0);

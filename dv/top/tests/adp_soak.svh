@@ -72,14 +72,11 @@ class adp_soak extends adp_restart_base;
     check_clean_solver("before the commits");
 
     // Re-point every 50 us: load the beam and the auxiliary set, then commit
-    commit_at[0] = env.commit_time(2048);
     for (int i = 0; i < COMMITS; i++) begin
       int next = (i + 1) % 2;
-      if (i > 0) begin
-        commit_at[i] = commit_at[i-1] + PERIOD;
-        watch_until(commit_at[i-1] + 512);
-      end
-      load_repoint(beam, look_u[next], look_v[next]);
+      if (i > 0) watch_until(commit_at[i-1] + 512);
+      load_repoint_watched(beam, look_u[next], look_v[next]);
+      commit_at[i] = (i == 0) ? env.commit_time(1024) : commit_at[i-1] + PERIOD;
       dln_report::note($sformatf("%s: commit %0d of %0d at %0d", name(), i + 1, COMMITS,
                                  commit_at[i]));
       commit_changed(targets, changed, commit_at[i], 8'(i + 2));
