@@ -1,22 +1,23 @@
 // Calibration restart test
 
 class adp_calrestart extends adp_mask;
-  localparam real MIN_DEGREES = 5.0;
-  localparam real MAX_DEGREES = 20.0;
+  localparam real PHASE_ERROR_DEGREES = 20.0;
 
   virtual function string name();
     return "adp_calrestart";
   endfunction
 
-  // Turn every element's phase by 5 to 20 degrees either way, at unit magnitude
+  // Give every element a phase error of up to 20 degrees, which the beam weights ignore
+  virtual function void configure_scene();
+    scene.draw_errors(0.3, PHASE_ERROR_DEGREES, 0.02);
+  endfunction
+
+  // Correct every element's phase error at unit magnitude, as a calibration run would
   virtual task change_array();
     bit [31:0] words[MAX_ELEM];
     int fd = $fopen("adp_cal.txt", "w");
     foreach (words[e]) begin
-      real degrees = MIN_DEGREES + (MAX_DEGREES - MIN_DEGREES) * env.rng.uniform();
-      real phase;
-      if (env.rng.chance(50)) degrees = -degrees;
-      phase = degrees * dln_scene_pkg::PI / 180.0;
+      real phase = (e < env.n_elem) ? -scene.phase_error[e] : 0.0;
       words[e] = (e < env.n_elem) ? weight_q14($cos(phase), $sin(phase)) : UNITY_Q14;
       $fwrite(fd, "%h\n", words[e]);
     end

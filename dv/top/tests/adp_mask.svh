@@ -23,6 +23,10 @@ class adp_mask extends adp_restart_base;
     meta("mask_time", change_time);
   endtask
 
+  // Hook for the element errors of the scene
+  virtual function void configure_scene();
+  endfunction
+
   virtual task run();
     longint enable_time = sync_time + ENABLE_AFTER;
     longint end_time = enable_time + (3 + SEARCH_ROUNDS + 12 + TRACK_ROUNDS + 64 + 20) * ROUND;
@@ -41,6 +45,7 @@ class adp_mask extends adp_restart_base;
     shared_layout();
     lambda_shift = 9;
     new_scene(11);
+    configure_scene();
     for (int b = 0; b < env.n_user; b++) void'(add_user(user_u[b], user_v[b], user_offset[b]));
     add_interferers();
     scene.prepare();
