@@ -108,34 +108,65 @@ and in the calibration table.
 Reset
 -----
 
-While ``rst_ni`` is low every flop of the block is reset. The release is synchronized by
-two flops, so the logic leaves reset on the second rising edge after ``rst_ni`` rises.
-The block then clears both banks of every beam weight table, which takes 32 cycles, and
-sets ``STATUS.INIT_DONE``. From reset until ``INIT_DONE`` no port accepts a transfer.
+``rst_ni`` resets the whole block. Its assertion takes effect at once, without a clock
+edge, and its release is synchronized by two flops, so the logic leaves reset at the
+second rising edge of ``clk_i`` at which ``rst_ni`` is high. Every control register is
+reset. Datapath registers are not, and they carry no valid data until the first
+alignment. The block then clears both banks of every beam weight table, one address per
+cycle, which takes ``INIT_SWEEP_CYCLES`` cycles (32 in both builds), and sets
+``STATUS.INIT_DONE``. ``INIT_DONE`` is therefore high from the 34th rising edge at which
+``rst_ni`` is high. The table gives every port from the assertion of ``rst_ni`` until
+``INIT_DONE`` rises, and from then on.
 
 .. list-table::
    :header-rows: 1
 
    * - Port
      - During reset and the clearing sweep
+     - From ``INIT_DONE``
    * - Element lanes
-     - ``tready`` low
-   * - APB
-     - ``pready`` low, so an access in progress waits until ``INIT_DONE``
-   * - AXI4
-     - ``awready``, ``wready``, ``arready`` low, ``bvalid`` and ``rvalid`` low
-   * - Beam outputs
-     - ``tvalid`` low
-   * - ``irq_o``
-     - low
+     - ``tready`` low, so no beat is accepted or counted
+     - ``tready`` high unless the lane FIFO is full and not popped in the same cycle
    * - ``sync_i``
-     - ignored
+     - Ignored
+     - A pulse arms alignment
+   * - APB
+     - ``pready`` and ``pslverr`` low, ``prdata`` zero. An access in progress waits
+     - An access waiting from the sweep completes in the first cycle with ``INIT_DONE``
+       high
+   * - AXI4 write
+     - ``awready``, ``wready`` and ``bvalid`` low, ``bid`` and ``bresp`` zero
+     - ``awready`` high while no burst is open
+   * - AXI4 read
+     - ``arready`` and ``rvalid`` low, ``rid`` and ``rdata`` zero, ``rresp`` SLVERR,
+       ``rlast`` high
+     - ``arready`` high while no read is answered
+   * - Beam outputs
+     - ``tvalid`` and ``tlast`` low, ``tuser`` zero, ``tdata`` undefined
+     - ``tvalid`` low until the first delivered block of the first timeline
+   * - ``irq_o``
+     - Low
+     - ``IRQ_STATUS & IRQ_ENABLE``, all zero until the first event
 
-After reset the time base is stopped, no lane is aligned, every register holds its reset
-value, both calibration banks hold unity for every element, no element is masked, every
-weight table holds zero, and every beam's active bank is bank 0. Every user beam
-therefore outputs nothing until the first alignment and zero samples until its first
-commit. The first access on any port may start in the cycle after ``INIT_DONE`` rises.
+``bid``, ``bresp``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``tdata``, ``tlast`` and
+``tuser`` carry meaning only while their ``valid`` is high, and ``prdata`` only while
+``pready`` is high. The first access on any port may start in the first cycle with
+``INIT_DONE`` high.
+
+A reset in the middle of traffic abandons everything in flight. An AXI burst or read that
+has been accepted gets no response, and its master must start again after ``INIT_DONE``.
+Beats held in the lane FIFOs, frames in the pipelines, blocks in the skid buffers and
+pending commits are discarded without a count. An APB access that is in progress when
+``rst_ni`` falls is held with ``pready`` low and completes after ``INIT_DONE``, as if it
+had started then.
+
+After ``INIT_DONE`` every register holds its reset value from the register map. The time
+base is stopped (``TIME`` reads zero), no lane is aligned, no commit is pending and no AXI
+burst is open. Both calibration banks hold unity for every element, no element is masked,
+every weight table holds zero and every active bank is bank 0. Every canceller is
+bypassed with zero weights, and every solver problem starts from ``R = sqrt(delta) I`` and
+``z = 0`` at its first update. Every user beam therefore outputs nothing until the first
+alignment and zero samples until its first commit.
 
 Element lanes and alignment
 ---------------------------
@@ -163,11 +194,11 @@ discards beats until its next marked beat. After release a lane writes and pops 
 per cycle, so its FIFO level stays at the skew it was released with.
 
 After release, a cycle without a beat on an enabled lane is a gap. The lane writes a zero
-in that sample's slot, so the lane never slips in time, and counts the gap. A run of gaps
-that reaches ``LINK_DROP_CYCLES`` counts one link drop, and the lane goes on carrying
-zeros until beats return. An empty FIFO at a pop counts an underrun and yields a zero. A
-beat that arrives at a full FIFO counts an overrun and is dropped. Marked beats after
-release are ordinary beats.
+in that sample's slot and counts the gap, so a beat that is lost never moves the lane in
+time. A run of gaps that reaches ``LINK_DROP_CYCLES`` counts one link drop, and the lane
+goes on carrying zeros until beats return. A beat that comes late rather than never does
+move the lane, because its slot already holds a gap zero and every later beat lands one
+slot late. The slip check below detects this.
 
 A new pulse on ``sync_i`` while running realigns every lane. From the pulse the ingress
 emits zero samples. The frame in progress at the pulse is completed with zeros and keeps
@@ -180,6 +211,109 @@ Gaps and link drops are counted when the gap's slot is popped, and only while th
 base runs. A gap between a lane's marked beat and the release is therefore counted at the
 release. Before the first release ``TIME`` reads zero. During a realignment it keeps
 counting with ``STATUS.RUNNING`` low.
+
+Slip check
+~~~~~~~~~~
+
+The lane transport keeps marking beats after release, one every P samples, where P is
+the period set by ``LANE_MARK_PERIOD`` and sampled at each sync pulse. While P is 0 the
+check is off and nothing below is counted. Each enabled lane counts its FIFO writes from
+its own marked beat, and the entry written P writes after it is the lane's expected slot.
+Because every lane starts from the beat with time ``SYNC_TIME``, the expected slots of an
+in-time lane hold the samples with times ``SYNC_TIME + k P``. The check runs on every
+entry written from the release cycle until the next sync pulse. No expected slot can fall
+before the release, because a lane writes at most 33 entries before it and P is at least
+64.
+
+Each lane is in one of three states:
+
+* Met. The lane's last expected slot held a marked beat, or the lane has just taken a
+  marked beat as its new reference (at the release, or at a counted slip).
+* Missed. The last expected slot held a gap.
+* Owed. An expected slot held a real unmarked beat, and no marked beat has come since.
+
+A lane is met at the release. Each written entry is judged as follows, and the next
+expected slot is P writes after the last expected slot unless the table says the lane
+takes a new reference, in which case it is P writes after that marked beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry written
+     - Lane state
+     - Counted
+     - Next state
+   * - Marked beat in the expected slot
+     - any
+     - nothing
+     - met
+   * - Real unmarked beat in the expected slot
+     - any
+     - underrun
+     - owed
+   * - Gap in the expected slot
+     - met or missed
+     - missed mark
+     - missed
+   * - Gap in the expected slot
+     - owed
+     - missed mark
+     - owed
+   * - Marked beat outside the expected slot
+     - owed
+     - nothing
+     - met, new reference
+   * - Marked beat fewer than P/2 writes after the last expected slot
+     - missed
+     - underrun
+     - met, new reference
+   * - Any other marked beat outside the expected slot
+     - met or missed
+     - overrun
+     - met, new reference
+   * - Unmarked beat or gap outside the expected slot
+     - any
+     - nothing
+     - unchanged
+
+A marked beat that comes d samples late therefore counts one underrun, either at the
+expected slot (which then holds the real beat d samples before the mark) or, if that slot
+held a gap and d is less than P/2, at the marked beat itself. If that slot held a gap and
+d is P/2 or more, the marked beat counts as an overrun. A marked beat that comes early
+(the lane skipped samples) counts one overrun. Because the lane takes the
+counted marked beat as its new reference, every slip is counted once and a second slip
+is counted again. A gap in the expected slot decides nothing: the lane counts a missed
+mark and checks the next mark. An expected slot that holds a real unmarked beat counts
+one underrun every period until a marked beat comes.
+
+An underrun increments the lane's ``UNDERRUNS`` counter and an overrun its ``OVERRUNS``
+counter, and both set ``IRQ_STATUS.LANE_ERR``. A missed mark increments
+``MISSED_MARKS`` and sets no interrupt. All three are counted in the cycle in which the
+entry is written, which precedes the pop of its sample by the lane's FIFO level. After an
+underrun or overrun the lane keeps running with its samples off in time, and the block
+never realigns on its own, so firmware must re-sync.
+
+The following cases follow from these rules:
+
+* A marked beat that falls in a link drop is lost like every other beat of the drop. Each
+  expected slot inside the drop counts a missed mark, and the drop also counts its gaps
+  and its link drop. If the beats return in time, the next marked beat meets its slot. If
+  they return late, the late marked beat is counted as in the table.
+* A sync pulse stops the check in its own cycle. A marked beat or an expected slot in the
+  cycle of the pulse, or at any time until the next release, counts nothing (beats
+  accepted in the pulse cycle are discarded anyway). At the release every lane is met
+  again and its expected slots start from its new marked beat, with the period sampled
+  at the pulse.
+* A lane that is disabled in ``LANE_EN`` at the pulse is not checked and counts nothing. A
+  masked element is checked like any other, because the mask only zeroes its samples.
+* Marked beats written between a lane's own marked beat and the release are not checked.
+
+The period also protects the alignment. If a sync pulse falls between two lanes' copies
+of one marked beat, the late lane aligns on that beat while the other lanes wait for the
+next one. Because P is at least 64, the late lane's FIFO fills first, which counts an
+overrun, sets ``IRQ_STATUS.ALIGN_FAIL`` and restarts alignment on the next marks, so the
+lanes are never released one period apart. This needs the transport to mark beats at
+least 64 samples apart whenever marks are sent more than once.
 
 Sample time, frames and generations
 -----------------------------------
@@ -308,9 +442,11 @@ canceller weights for a beam every 64 rounds.
 * The forgetting factor of beam ``u`` is ``1 - 2^-LAMBDA_SHIFT``, with ``LAMBDA_SHIFT``
   from 6 to 12 (other values are clamped).
 * Beam ``u`` posts in rounds ``16 u`` to ``16 u + 15`` of every 64, from two problems per
-  round. Every subband whose selected diagonal is at least ``R_FLOOR`` gets new weights,
-  the others are held and count in ``HELD``. The posted subbands switch together at a
-  frame start, and ``POSTS`` counts the post.
+  round. A subband gets new weights when every selected diagonal is at least ``R_FLOOR``
+  and its problem has applied at least 32 updates since its last restart, counting the
+  update of the round in which it is taken. A skipped snapshot is not an update. The other
+  subbands are held and count in ``HELD``. The posted subbands switch together at a frame
+  start, and ``POSTS`` counts the post.
 * A CORDIC overflow faults its problem, sets ``SOLVER_STATUS.FAULT`` and
   ``IRQ_STATUS.SOLVER_FAULT``, and counts in ``FAULTS``. A post window that saw a fault or
   a skipped snapshot of the beam does not post, so the beam's weights freeze until it is
@@ -326,6 +462,41 @@ canceller weights for a beam every 64 rounds.
 * A commit that switches the auxiliary set resets, in the same way, every user beam whose
   ``AUX_SEL`` is not empty when the switching frame starts. The switching frame is the
   reset frame. Mask and calibration commits do not reset.
+
+Power meter
+-----------
+
+The block measures the power of every user beam at the beamformer output (``B``) and at
+the canceller output (``Y``) over the same frames. With ``n`` the value of
+``POWER_FRAMES``, a measurement covers the ``2^n`` frames with tags ``16 x 2^n x j`` to
+``16 x 2^n x (j + 1) - 16`` for some integer ``j``, and all 32 subbands of each frame:
+
+.. code-block:: text
+
+   POWER_MAIN[u] = floor( sum_m sum_k (re(B[u,k,m])^2 + im(B[u,k,m])^2) / 2^(n + 5) )
+   POWER_CANC[u] = floor( sum_m sum_k (re(Y[u,k,m])^2 + im(Y[u,k,m])^2) / 2^(n + 5) )
+
+Each register is therefore the mean of ``re^2 + im^2`` over the ``32 x 2^n`` subband
+samples, truncated, in units of the square of a sample LSB. The mean cannot exceed
+``2^31``, so it always fits and never saturates. Clipped samples enter with their clipped
+values.
+
+A measurement is reported only if every one of its frames is a valid frame and all of
+them belong to one generation. At a report ``POWER_MAIN`` and ``POWER_CANC`` of every
+user beam and ``POWER_TAG`` are written in the same cycle, at most 256 cycles after
+``TIME`` passes the last sample time of the measurement. ``POWER_TAG`` holds bits 31:0 of
+the tag of the measurement's first frame. The registers keep their values until the next
+report, and reading them clears nothing. To read a consistent set, read ``POWER_TAG``
+before and after the power registers and repeat if it changed.
+
+* A measurement that contains a fill frame or an invalid frame is discarded, and the
+  registers keep the last report. A re-sync therefore discards every measurement that
+  would include one of its fill frames, and the first report of the new timeline is the
+  first whole measurement whose first tag is a multiple of ``16 x 2^n`` on that
+  timeline.
+* A write to ``POWER_FRAMES``, even of the value it holds, discards every measurement
+  that has not been reported. The next report has the new length.
+* After reset the registers read 0 until the first report.
 
 Accuracy
 --------
@@ -582,8 +753,9 @@ Register map
 
 Registers are 32 bits wide at word addresses. ``PSTRB`` and ``PPROT`` are ignored. An
 access to an address not in the map returns zero with ``PSLVERR`` high and writes
-nothing. Writes to read-only registers are ignored without error. Counters are 32-bit,
-saturate at all ones and clear on read.
+nothing. In the access column, RO is read-only, RW read-write, W1C cleared by writing
+ones, and RC cleared by a read. Writes to RO and RC registers are ignored without error.
+Counters are 32-bit, saturate at all ones and clear on read.
 
 .. list-table::
    :header-rows: 1
@@ -744,13 +916,22 @@ saturate at all ones and clear on read.
      - ``POWER_FRAMES``
      - RW
      - 10
-     - 3:0 log2 of the number of valid frames in one power measurement
+     - 3:0 ``n``, the log2 of the number of frames in one power measurement (see Power
+       meter). A write discards the measurements not yet reported
+   * - 0x0AC
+     - ``POWER_TAG``
+     - RO
+     - 0
+     - Bits 31:0 of the tag of the first frame of the measurement in ``POWER_MAIN`` and
+       ``POWER_CANC``
    * - 0x0B0 + 4 u
      - ``SOLVER_STATUS[u]``
      - RO
      - 0
      - 0 ``FAULT``: a problem of user beam ``u`` is faulted, cleared by the beam's
-       reset. 1 ``WAITING``: the beam's solver has restarted and has not posted since
+       reset. 1 ``WAITING``: the beam's solver has restarted and has not posted since.
+       It is set by an adapt reset, an auxiliary switch or any other restart of the
+       beam, and cleared by the beam's next post. A reset of the block clears it
    * - 0x100 + 4 b
      - ``COMB_SAT[b]``
      - RC
@@ -806,12 +987,12 @@ saturate at all ones and clear on read.
      - ``UNDERRUNS[e]``
      - RC
      - 0
-     - Underruns on lane ``e``
+     - Late marked beats on lane ``e`` after release (see Slip check)
    * - 0x208 + 16 e
      - ``OVERRUNS[e]``
      - RC
      - 0
-     - Overruns on lane ``e``, before or after release
+     - Full FIFOs on lane ``e`` before release, and early marked beats after release
    * - 0x20C + 16 e
      - ``LINK_DROPS[e]``
      - RC

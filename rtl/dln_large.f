@@ -4,6 +4,7 @@ rtl/dln_wbank_pkg.sv
 rtl/dln_sfb_pkg.sv
 rtl/dln_qrd_pkg.sv
 rtl/dln_afb_pkg.sv
+rtl/dln_ram_pkg.sv
 rtl/dln_ram_1r1w.sv
 rtl/dln_ram_sp.sv
 rtl/dln_rst_sync.sv
@@ -19,6 +20,7 @@ rtl/dln_afb.sv
 rtl/dln_cmac_sum.sv
 rtl/dln_comb.sv
 rtl/dln_canc.sv
+rtl/dln_power.sv
 rtl/dln_ifft32_stage.sv
 rtl/dln_ifft32.sv
 rtl/dln_sfb_ola.sv
@@ -32,6 +34,8 @@ rtl/dln_commit_ctrl.sv
 rtl/dln_wbank_tables.sv
 rtl/dln_wbank.sv
 rtl/dln_snap.sv
+rtl/dln_cordic_stage.sv
+rtl/dln_cordic_quarter.sv
 rtl/dln_cordic_vec.sv
 rtl/dln_cordic_rot.sv
 rtl/dln_qrd_gain.sv

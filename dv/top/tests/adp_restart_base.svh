@@ -2,8 +2,6 @@
 
 virtual class adp_restart_base extends adp_base;
   localparam bit [11:0] REG_AUX_CHANGED = 12'h05C;
-  localparam int unsigned STATUS_FAULT = 0;
-  localparam int unsigned STATUS_WAITING = 1;
 
   // Auxiliary beams selected by each user beam
   bit [31:0] aux_sel[MAX_USER];
@@ -30,7 +28,7 @@ virtual class adp_restart_base extends adp_base;
     for (int b = 0; b < env.n_user; b++) begin
       bit [31:0] value;
       env.read_reg(REG_SOLVER_STATUS + 12'(4 * b), value);
-      solver_status_seen[b] |= value;
+      solver_status_seen[b] |= value & (32'd1 << STATUS_FAULT);
       if (value[STATUS_WAITING]) push_event("waiting", b, 1);
       if (value[STATUS_FAULT]) push_event("faulted", b, 1);
     end

@@ -94,6 +94,13 @@ module tb_wbank_env
   logic          [N_USER-1:0] ev_out_drop;
   logic          [N_USER-1:0] ev_skip;
   dln_qrd_stat_t [N_USER-1:0] ev_stat;
+
+  // Power meter results, changed now and then
+  logic          [N_USER-1:0][31:0] power_main;
+  logic          [N_USER-1:0][31:0] power_canc;
+  logic          [      31:0]       power_tag;
+  logic          [       3:0]       power_frames;
+  logic                             power_restart;
   logic          [N_ELEM-1:0] force_overrun;
 
   int unsigned                local_errors;
@@ -191,7 +198,12 @@ module tb_wbank_env
       .wbank_qrd_delta               (delta),
       .wbank_qrd_r_floor             (r_floor),
       .qrd_wbank_stat                (ev_stat),
-      .sfb_wbank_drop                (ev_out_drop)
+      .sfb_wbank_drop                (ev_out_drop),
+      .wbank_power_frames            (power_frames),
+      .wbank_power_restart           (power_restart),
+      .power_wbank_main              (power_main),
+      .power_wbank_canc              (power_canc),
+      .power_wbank_tag               (power_tag)
   );
 
   tb_wbank_model #(
@@ -268,6 +280,11 @@ module tb_wbank_env
       .dut_bypass          (bypass),
       .dut_snap_input_shift(input_shift),
       .dut_snap_aux_sel    (snap_aux_sel),
+      .power_main          (power_main),
+      .power_canc          (power_canc),
+      .power_tag           (power_tag),
+      .dut_power_frames    (power_frames),
+      .dut_power_restart   (power_restart),
       .dut_snap_reset      (adapt_reset),
       .dut_qrd_lambda_shift(lambda_shift),
       .dut_qrd_aux_sel     (qrd_aux_sel),
@@ -374,6 +391,21 @@ module tb_wbank_env
     end
   end
 
+  // Power results change together, as at a report
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      power_main <= '0;
+      power_canc <= '0;
+      power_tag  <= '0;
+    end else if ($urandom % 64 == 0) begin
+      for (int u = 0; u < N_USER; u++) begin
+        power_main[u] <= $urandom;
+        power_canc[u] <= $urandom;
+      end
+      power_tag <= $urandom;
+    end
+  end
+
   // Solver events, and a fault level that toggles now and then
   always @(posedge clk) begin
     for (int u = 0; u < N_USER; u++) begin
@@ -383,9 +415,15 @@ module tb_wbank_env
       ev_stat[u].held_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       ev_stat[u].post_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       if (!rst_n) begin
-        ev_stat[u].fault <= 1'b0;
-      end else if (event_rate != 0 && ($urandom % 1000 < event_rate)) begin
-        ev_stat[u].fault <= !ev_stat[u].fault;
+        ev_stat[u].fault   <= 1'b0;
+        ev_stat[u].waiting <= 1'b0;
+      end else begin
+        if (event_rate != 0 && ($urandom % 1000 < event_rate)) begin
+          ev_stat[u].fault <= !ev_stat[u].fault;
+        end
+        if (event_rate != 0 && ($urandom % 1000 < event_rate)) begin
+          ev_stat[u].waiting <= !ev_stat[u].waiting;
+        end
       end
     end
   end
@@ -539,8 +577,8 @@ module tb_wbank_env
         check(bus.awready, "awready not high in the first cycle after INIT_DONE");
       end
     join
-    check(sweep_cycles == 2 * N_SLOT, $sformatf(
-          "clearing sweep took %0d cycles, expected %0d", sweep_cycles, 2 * N_SLOT));
+    check(sweep_cycles == INIT_SWEEP_CYCLES, $sformatf(
+          "clearing sweep took %0d cycles, expected %0d", sweep_cycles, INIT_SWEEP_CYCLES));
     check_tables("after the sweep");
   endtask
 
@@ -557,7 +595,8 @@ module tb_wbank_env
         REG_MASK_SHADOW,
         REG_IRQ_ENABLE,
         REG_DELTA,
-        REG_R_FLOOR
+        REG_R_FLOOR,
+        REG_POWER_FRAMES
     };
     logic [11:0] ro_regs[$] = '{
         REG_ID,
@@ -571,7 +610,10 @@ module tb_wbank_env
         REG_EPOCH_USER,
         REG_EPOCH_OTHER,
         REG_MASK_ACTIVE,
-        REG_SOLVER_STATUS
+        REG_SOLVER_STATUS,
+        REG_POWER_TAG,
+        REG_POWER,
+        REG_POWER + 12'h004
     };
     $display("[%s] registers: reset values, fields, read-only writes", NAME);
     read_all();
@@ -587,6 +629,8 @@ module tb_wbank_env
     check(value == 32'h400, "DELTA reset");
     drv.read_reg(REG_R_FLOOR, value);
     check(value == 32'h800, "R_FLOOR reset");
+    drv.read_reg(REG_POWER_FRAMES, value);
+    check(value == 10, "POWER_FRAMES reset");
 
     // Random values into every read-write register
     repeat (3) begin
@@ -670,6 +714,12 @@ module tb_wbank_env
     for (int u = 0; u < N_USER; u++) drv.apb_read(REG_OUT_DROP + 12'(4 * u), value, error);
     drv.apb_read(REG_DELTA, value, error);
     drv.apb_read(REG_R_FLOOR, value, error);
+    drv.apb_read(REG_POWER_FRAMES, value, error);
+    drv.apb_read(REG_POWER_TAG, value, error);
+    for (int u = 0; u < N_USER; u++) begin
+      drv.apb_read(REG_POWER + 12'(8 * u), value, error);
+      drv.apb_read(REG_POWER + 12'(8 * u + 4), value, error);
+    end
     for (int u = 0; u < N_USER; u++) begin
       drv.apb_read(REG_SOLVER_STATUS + 12'(4 * u), value, error);
       drv.apb_read(REG_SKIPS + 12'(4 * u), value, error);
@@ -685,18 +735,16 @@ module tb_wbank_env
   // Addresses outside the map answer zero with PSLVERR and write nothing
   task automatic test_unmapped();
     logic [11:0] holes[$] = '{
-        12'h058,
+        12'h060,
         12'h07C,
         12'h09C,
-        12'h0A8,
-        12'h0AC,
         12'h0A2,
         12'h0C0,
         12'h0FC,
         12'h13C,
-        12'h1A0,
+        12'h1C0,
         12'h1FC,
-        12'h400,
+        12'h480,
         12'hFFC,
         12'h001,
         12'h00E,
@@ -715,6 +763,8 @@ module tb_wbank_env
       holes.push_back(REG_FAULTS + 12'(4 * N_USER));
       holes.push_back(REG_HELD + 12'(4 * N_USER));
       holes.push_back(REG_POSTS + 12'(4 * N_USER));
+      holes.push_back(REG_POWER + 12'(8 * N_USER));
+      holes.push_back(REG_POWER + 12'(8 * N_USER + 4));
     end
     if (N_ELEM < 32) holes.push_back(REG_LANE_STATS + 12'(16 * N_ELEM));
     foreach (holes[i]) begin
@@ -746,6 +796,59 @@ module tb_wbank_env
     drv.load_expect(user_addr(N_USER - 1) + 17'h0A0, 37, -1, AXI_RESP_OKAY, "partial region");
     drv.load_expect(aux_addr(N_AUX - 1) + 17'hFF0, 1, -1, AXI_RESP_OKAY, "last beat of a region");
     check_tables("after the loads");
+  endtask
+
+  // One burst that must end with its response within a bound
+  task automatic load_bounded(input logic [16:0] addr, input int unsigned length,
+                              input string what);
+    bit          finished = 0;
+    int unsigned waited = 0;
+    fork
+      begin
+        drv.load_expect(addr, length, -1, AXI_RESP_OKAY, what);
+        finished = 1;
+      end
+      while (!finished && waited < 2 * BURST_MAX + 200) begin
+        @(posedge clk);
+        waited++;
+      end
+    join_any
+    check(finished, $sformatf("%s: no write response after %0d cycles", what, waited));
+  endtask
+
+  // Beats that cover only part of a table row: each writes its own four
+  // elements and leaves the rest of the row as it was
+  task automatic test_partial_rows();
+    logic [16:0] base;
+    int unsigned beam;
+    int unsigned first;
+    int unsigned length;
+    $display("[%s] single beats and bursts that start or end inside a row", NAME);
+
+    // A single beat into every element group of one subband
+    beam = $urandom % N_USER;
+    for (int g = 0; g < 8; g++) begin
+      load_bounded(user_addr(beam) + 17'(7 * 128 + 16 * g), 1, $sformatf("single beat %0d", g));
+      check_tables($sformatf("after a single beat to elements %0d to %0d", 4 * g, 4 * g + 3));
+    end
+
+    // Elements 4 to 7 alone, on the auxiliary set and on the last subband
+    load_bounded(aux_addr(N_AUX - 1) + 17'h010, 1, "single beat, auxiliary elements 4 to 7");
+    load_bounded(user_addr(0) + 17'(31 * 128 + 16), 1, "single beat, last subband");
+    check_tables("after single beats on the auxiliary set and the last subband");
+
+    // Bursts whose first and last beats fall inside rows, across subbands
+    repeat (12) begin
+      beam  = $urandom % N_BEAM;
+      base  = (beam < N_USER) ? user_addr(beam) : aux_addr(beam - N_USER);
+      first = 1 + $urandom % 255;
+      if (first % 8 == 0) first++;
+      length = 1 + $urandom % (256 - first);
+      if ((first + length) % 8 == 0 && length > 1) length--;
+      load_bounded(base + 17'(16 * first), length, $sformatf(
+                   "beam %0d beats %0d to %0d", beam, first, first + length - 1));
+    end
+    check_tables("after bursts inside rows");
   endtask
 
   // Refused bursts write nothing
@@ -1343,6 +1446,7 @@ module tb_wbank_env
     test_axi_reads();
     test_no_time();
     test_loads();
+    test_partial_rows();
     test_burst_errors();
     pulse_release();
     test_time_carry();

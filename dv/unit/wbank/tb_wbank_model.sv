@@ -89,7 +89,13 @@ module tb_wbank_model
     input logic [N_USER-1:0][QRD_LAMBDA_W-1:0] dut_qrd_lambda_shift,
     input logic [N_USER-1:0][       N_AUX-1:0] dut_qrd_aux_sel,
     input logic [      25:0]                   dut_qrd_delta,
-    input logic [      25:0]                   dut_qrd_r_floor
+    input logic [      25:0]                   dut_qrd_r_floor,
+
+    input logic [N_USER-1:0][31:0] power_main,
+    input logic [N_USER-1:0][31:0] power_canc,
+    input logic [      31:0]       power_tag,
+    input logic [       3:0]       dut_power_frames,
+    input logic                    dut_power_restart
 );
 
   localparam logic [10:0] USER_BITS = 11'((1 << N_USER) - 1);
@@ -117,6 +123,7 @@ module tb_wbank_model
   logic            [    N_ELEM-1:0] lane_en;
   logic            [          63:0] sync_time;
   logic            [          15:0] link_drop;
+  logic            [          15:0] mark_period;
   logic            [          31:0] time_hi;
   logic            [          63:0] commit_time;
   logic            [          31:0] commit_word;
@@ -130,6 +137,7 @@ module tb_wbank_model
   logic            [          31:0] adapt                   [N_USER];
   logic            [          25:0] delta;
   logic            [          25:0] r_floor;
+  logic            [           3:0] power_frames;
   logic            [    N_USER-1:0] reset_due;
   longint unsigned                  lane_count              [N_ELEM] [     4];
   longint unsigned                  comb_sat_count          [N_BEAM];
@@ -199,6 +207,7 @@ module tb_wbank_model
     lane_en        = '1;
     sync_time      = '0;
     link_drop      = 16'd64;
+    mark_period    = '0;
     time_hi        = '0;
     commit_time    = '0;
     commit_word    = '0;
@@ -212,6 +221,7 @@ module tb_wbank_model
     adapt          = '{default: '0};
     delta          = 26'h400;
     r_floor        = 26'h800;
+    power_frames   = 4'd10;
     reset_due      = '0;
     skips_count    = '{default: 0};
     faults_count   = '{default: 0};
@@ -295,13 +305,19 @@ module tb_wbank_model
       12'h04C: value = 32'(mask_active);
       12'h050: value = 32'(irq_status);
       12'h054: value = 32'(irq_enable);
+      12'h058: value = 32'(mark_period);
       12'h0A0: value = 32'(delta);
       12'h0A4: value = 32'(r_floor);
+      12'h0A8: value = 32'(power_frames);
+      12'h0AC: value = power_tag;
       default: begin
-        if (addr >= 12'h080 && addr < 12'h080 + 4 * N_USER) begin
+        if (addr >= 12'h1A0 && addr < 12'h1A0 + 8 * N_USER) begin
+          value = addr[2] ? power_canc[(addr-12'h1A0)/8] : power_main[(addr-12'h1A0)/8];
+        end else if (addr >= 12'h080 && addr < 12'h080 + 4 * N_USER) begin
           value = adapt[(addr-12'h080)/4];
         end else if (addr >= 12'h0B0 && addr < 12'h0B0 + 4 * N_USER) begin
-          value = 32'(solver_stat[(addr-12'h0B0)/4].fault);
+          value = {30'd0, solver_stat[(addr-12'h0B0)/4].waiting,
+                   solver_stat[(addr-12'h0B0)/4].fault};
         end else if (addr >= 12'h160 && addr < 12'h160 + 4 * N_USER) begin
           value = sat_count(skips_count[(addr-12'h160)/4]);
         end else if (addr >= 12'h170 && addr < 12'h170 + 4 * N_USER) begin
@@ -484,6 +500,10 @@ module tb_wbank_model
     if (dut_sync_time !== sync_time) fail("sync time output");
     if (dut_lane_en !== lane_en) fail("lane enable output");
     if (dut_link_drop_cycles !== link_drop) fail("link drop output");
+    if (dut_power_frames !== power_frames) fail("power frames output");
+    if (dut_power_restart !== (psel && penable && pready && pwrite && paddr == 12'h0A8)) begin
+      fail($sformatf("power restart %b", dut_power_restart));
+    end
     for (int u = 0; u < N_USER; u++) begin
       if (dut_bypass[u] !== !adapt[u][0]) fail($sformatf("bypass %0d", u));
       if (dut_aux_sel[u] !== adapt[u][16+:N_AUX]) fail($sformatf("aux sel %0d", u));
@@ -544,6 +564,7 @@ module tb_wbank_model
       12'h010: sync_time[31:0] = {pwdata[31:4], 4'd0};
       12'h014: sync_time[63:32] = pwdata;
       12'h018: link_drop = pwdata[15:0];
+      12'h058: mark_period = pwdata[15:0];
       12'h024: commit_time[31:0] = pwdata;
       12'h028: commit_time[63:32] = pwdata;
       12'h02C: begin
@@ -603,6 +624,7 @@ module tb_wbank_model
       12'h054: irq_enable = pwdata[N_IRQ_BITS-1:0];
       12'h0A0: delta = pwdata[25:0];
       12'h0A4: r_floor = pwdata[25:0];
+      12'h0A8: power_frames = pwdata[3:0];
       default: begin
         if (mapped && paddr >= 12'h080 && paddr < 12'h080 + 4 * N_USER) begin
           adapt[(paddr-12'h080)/4] = pwdata & ADAPT_FIELDS;
