@@ -51,21 +51,28 @@ def main(folder, cfg, label="adp_fastrestart"):
             adp.report(f"{label}_main_error_db_b{beam}", worst_error)
             continue
 
-        # The weights in use before the first mask restart, kept until the first post
+        # The weights in use when the mask restarts begin, kept until the first post. A window
+        # that received no skip can still post just after the first mask, so the reference is
+        # taken two rounds after it, and checked against the weights before it where the beam's
+        # last post leaves room for a window there.
         weights = run.selected(run.weights(0), beam)
+        start = -(-(masks[0] + 2 * adp.ROUND) // adp.HOP) * adp.HOP
+        v_ref, fit_ref = adp.Window(run, beam, start, start + WINDOW, *weights).fit_weights()
+        adp.report(f"{label}_fit_first_db_b{beam}", fit_ref)
+        references = [("after the first mask", v_ref)]
         start, length = restart.window_before(run, beam, masks[0] - adp.fbank.PROTO_LEN - adp.HISTORY)
-        if start is None:
-            print(f"{label}: beam {beam} has no clean window before the mask restarts")
-            failures += 1
-            continue
-        v_pre, fit_pre = adp.Window(run, beam, start, start + length, *weights).fit_weights()
-        adp.report(f"{label}_fit_pre_db_b{beam}", fit_pre)
-        for start in (masks[0] + adp.fbank.PROTO_LEN, end - WINDOW):
-            v_kept, fit_db = adp.Window(run, beam, start, start + WINDOW, *weights).fit_weights()
-            change = restart.weight_change_db(v_kept, v_pre)
+        if start is not None:
+            v_pre, fit_pre = adp.Window(run, beam, start, start + length, *weights).fit_weights()
+            adp.report(f"{label}_fit_pre_db_b{beam}", fit_pre)
+            references.append(("before the restarts", v_pre))
+        else:
+            print(f"{label}: beam {beam} posted too close to the first mask for a window before it")
+        v_kept, fit_db = adp.Window(run, beam, end - WINDOW, end, *weights).fit_weights()
+        for when, v_old in references:
+            change = restart.weight_change_db(v_kept, v_old)
             adp.report(f"{label}_kept_weight_change_db_b{beam}", change)
-            print(f"{label}: beam {beam} from {start}: weights {change:.2f} dB from those before the "
-                  f"restarts (fit {fit_db:.2f} dB)")
+            print(f"{label}: beam {beam} weights before its first post {change:.2f} dB from those {when} "
+                  f"(fit {fit_db:.2f} dB)")
             if change > restart.KEEP_LIMIT_DB:
                 print(f"{label}: beam {beam} did not keep its weights through the mask restarts, "
                       f"limit {restart.KEEP_LIMIT_DB} dB")
