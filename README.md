@@ -73,6 +73,8 @@ Each figure is printed by the named test as a `MEASURE` line when `make test` ru
 | Prototype aliasing and distortion | -65 dB or better | -88.7 dB, -92.1 dB | same table | `make proto` |
 | Output SINR after 256 updates, two interferers 30 dB above noise, below the optimum for the same auxiliary subspace | within 3 dB | 0.8 to 0.9 dB (full band), 1.5 to 2.0 dB (in band) | 0.3 dB | `make top TEST=adp_converge` |
 | Re-convergence after an auxiliary-set switch, below the optimum | within 3 dB after 256 updates | 2.0 to 3.0 dB after 150 to 198 updates | not run | `make top TEST=adp_auxswitch` |
+| Output SINR after 256 updates, two CW interferers 1.8 MHz apart in one subband, below the optimum | within 3 dB | 0.8 to 1.0 dB (full band), 1.7 to 2.3 dB (in band) | 0.2 to 0.3 dB | `make top TEST=adp_twotone` |
+| Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
 
 Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
 (`make synth`, large build, one channel of each repeated unit, no wire parasitics). The
@@ -109,6 +111,12 @@ an earlier run without that step.
 - `ctl_regs` (both builds) still checks `LANE_MARK_PERIOD` (0x058) and, in the large
   build, `MISSED_MARKS` (0x400, 0x40C) as unmapped addresses, which the register map now
   assigns, so it fails on the accesses to those addresses until its list of holes is updated.
+- The block does not yet restart adaptation at mask and calibration commits, and has no
+  `AUX_CHANGED` register, so `adp_mask`, `adp_calrestart`, `adp_repoint_aux`, `adp_combo`,
+  `adp_fastrestart` and `adp_soak` fail in both builds. With the restart built, an element
+  masked with the blocking weights left unchanged still ends 3.3 to 5.0 dB (in band) below
+  the optimum for the masked array after 256 updates, as a float RLS does, because the
+  auxiliary beams no longer null the users and the restarted solver cancels part of them.
 - Not built yet: coverage, formal proofs, the mutant table and
   run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
-  the large build only, and most adaptive tests run the large build only.
+  the large build only.
