@@ -11,8 +11,8 @@ class adp_reset_window extends adp_base;
   virtual task run();
     int beam = (env.n_user > 2) ? 2 : 1;
     longint enable_time = sync_time + ENABLE_AFTER;
-    longint end_time = enable_time + (3 + 82 + 192 + 24) * ROUND;
-    longint keep_from = enable_time + (3 + 17 + 190) * ROUND;
+    longint end_time = enable_time + (3 + 114 + 192 + 24) * ROUND;
+    longint keep_from = enable_time + (3 + 48 + 190) * ROUND;
     longint reset_time[MAX_USER];
     longint good[MAX_USER];
     longint first_post;
@@ -36,10 +36,11 @@ class adp_reset_window extends adp_base;
     align();
     commit_settled(env.all_user_targets() | (32'd1 << TGT_AUX), 8'd1);
 
-    // Converge until the beam's first post
+    // Converge until a post that carries weights. A post less than 48 rounds after the reset
+    // can hold every subband, because their problems have fewer than 32 updates.
     env.wait_time(enable_time);
     begin_adaptation(reset_time);
-    wait_good_posts(enable_time, 0, enable_time + 90 * ROUND, good);
+    wait_good_posts(enable_time, 48, enable_time + 118 * ROUND, good);
     first_post = good[beam];
 
     // Reset the beam halfway through its next window
