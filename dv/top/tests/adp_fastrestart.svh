@@ -108,15 +108,18 @@ class adp_fastrestart extends adp_restart_base;
           mask_at[0];
       longint times[$];
       dln_report::check_eq(faults_total[b], 0, $sformatf("FAULTS[%0d]", b));
-      dln_report::measure($sformatf("adp_fastrestart_fast_posts_b%0d", b),
-                          real'(event_count("post", b, first_restart + 2 * ROUND, last_restart)));
-      dln_report::measure($sformatf("adp_fastrestart_fast_held_b%0d", b),
-                          real'(event_count("held", b, first_restart + 2 * ROUND, last_restart)));
+      dln_report::measure($sformatf("adp_fastrestart_fast_posts_b%0d", b), real'(event_count(
+                          "post", b, first_restart + 2 * ROUND, last_restart)));
+      dln_report::measure($sformatf("adp_fastrestart_fast_held_b%0d", b), real'(event_count(
+                          "held", b, first_restart + 2 * ROUND, last_restart)));
       post_times(b, last_restart + (WINDOW_ROUNDS - 1) * ROUND, times);
       void'(dln_report::check(
           times.size() > 0,
-          $sformatf("beam %0d did not post within %0d rounds of its last restart at %0d", b,
-                    SPACING_ROUNDS, last_restart)
+          $sformatf(
+              "beam %0d did not post within %0d rounds of its last restart at %0d",
+              b,
+              SPACING_ROUNDS,
+              last_restart)
       ));
       check_waiting(b, last_restart, env.time_now(), "the last of the fast restarts");
       if (times.size() > 0) begin

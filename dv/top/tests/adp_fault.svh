@@ -75,7 +75,7 @@ class adp_fault extends adp_restart_base;
     watch_until(reset_at - 512);
     for (int b = 0; b < env.n_user; b++) check_fault(b, burst_start, reset_at - 512);
     for (int b = 0; b < env.n_user + env.n_aux; b++)
-    dln_report::check_eq(comb_sat_total[b], 0, $sformatf("COMB_SAT[%0d] during the burst", b));
+      dln_report::check_eq(comb_sat_total[b], 0, $sformatf("COMB_SAT[%0d] during the burst", b));
     dln_report::check_eq(irq_seen[IRQ_SOLVER_FAULT], 1, "IRQ_STATUS.SOLVER_FAULT after the burst");
     void'(dln_report::check(env.sys.irq === 1'b1, "irq_o low with SOLVER_FAULT enabled and set"));
 
@@ -127,7 +127,8 @@ class adp_fault extends adp_restart_base;
                          ));
     void'(dln_report::check(
         faults_total[beam] >= 1 && faults_total[beam] <= N_SUB,
-        $sformatf("FAULTS[%0d] counted %0d during the burst", beam, faults_total[beam])
+        $sformatf(
+            "FAULTS[%0d] counted %0d during the burst", beam, faults_total[beam])
     ));
     void'(dln_report::check(
         fault_seen >= 0, $sformatf("SOLVER_STATUS[%0d].FAULT never set by the burst", beam)
@@ -137,14 +138,14 @@ class adp_fault extends adp_restart_base;
                         real'(fault_seen - burst_start) / ROUND);
     void'(dln_report::check(
         last - fault_last < 1024,
-        $sformatf("SOLVER_STATUS[%0d].FAULT cleared at %0d without a reset", beam, fault_last)
+        $sformatf(
+            "SOLVER_STATUS[%0d].FAULT cleared at %0d without a reset", beam, fault_last)
     ));
     post_times(beam, fault_seen + 512, times);
     foreach (times[i]) begin
       if (times[i] > last) break;
-      dln_report::error($sformatf(
-                        "beam %0d posted at %0d while faulted since %0d", beam, times[i], fault_seen
-                        ));
+      dln_report::error(
+          $sformatf("beam %0d posted at %0d while faulted since %0d", beam, times[i], fault_seen));
     end
     meta($sformatf("fault_seen_b%0d", beam), fault_seen);
     meta($sformatf("burst_faulted_b%0d", beam), 1);

@@ -70,8 +70,8 @@ class adp_mask extends adp_restart_base;
     dln_report::note($sformatf("%s: array changes at %0d", name(), change_time));
 
     // Track the change until each beam's last post within 256 updates of it
-    converge_all(change_time, TRACK_ROUNDS, change_time + (TRACK_ROUNDS + 66) * ROUND,
-                 good_after, last_good);
+    converge_all(change_time, TRACK_ROUNDS, change_time + (TRACK_ROUNDS + 66) * ROUND, good_after,
+                 last_good);
     watch_until(last_good + 2048 + WINDOW + 1024);
     env.wait_cycles(800);
 
@@ -102,10 +102,10 @@ class adp_mask extends adp_restart_base;
               b,
               good_after[b])
       ));
-      dln_report::measure($sformatf("%s_held_b%0d", name(), b),
-                          real'(event_count("held", b, change_time, env.time_now())));
-      dln_report::measure($sformatf("%s_skips_b%0d", name(), b),
-                          real'(event_count("skip", b, change_time, env.time_now())));
+      dln_report::measure($sformatf("%s_held_b%0d", name(), b), real'(event_count(
+                          "held", b, change_time, env.time_now())));
+      dln_report::measure($sformatf("%s_skips_b%0d", name(), b), real'(event_count(
+                          "skip", b, change_time, env.time_now())));
     end
     check_delivery(env.horizon());
     report_run_time();

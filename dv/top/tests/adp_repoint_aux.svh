@@ -68,7 +68,8 @@ class adp_repoint_aux extends adp_restart_base;
     for (int s = 0; s <= new_source; s++) scene.track(s);
     fill_scene(link_index(end_time) + 4000, keep_from, end_time - keep_from);
     dln_report::check_eq(scene.clip_count, 0, "clipped element samples");
-    dln_report::note($sformatf("%s: beam %0d re-points, AUX_CHANGED 0x%02h", name(), beam, changed));
+    dln_report::note($sformatf("%s: beam %0d re-points, AUX_CHANGED 0x%02h", name(), beam, changed
+                     ));
 
     // Activate the first set, then load the second as shadows
     start_block();
@@ -121,7 +122,7 @@ class adp_repoint_aux extends adp_restart_base;
 
     // Hand the run to the float check
     meta("switch_time", switch_time);
-    if (switch_targets()[TGT_MASK]) meta("mask_time", switch_time);
+    if (switch_targets() [TGT_MASK]) meta("mask_time", switch_time);
     meta("repoint_beam", beam);
     meta("new_source", new_source);
     meta("aux_changed", longint'(changed));

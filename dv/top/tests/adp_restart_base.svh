@@ -86,8 +86,7 @@ virtual class adp_restart_base extends adp_base;
   endfunction
 
   // Auxiliary beams that differ between two look sets, from the users that select them
-  function bit [31:0] changed_aux(real look_u[$], real look_v[$], real other_u[$],
-                                  real other_v[$]);
+  function bit [31:0] changed_aux(real look_u[$], real look_v[$], real other_u[$], real other_v[$]);
     bit [31:0] changed = 0;
     for (int a = 0; a < env.n_aux; a++)
     for (int b = 0; b < env.n_user; b++)
@@ -180,8 +179,8 @@ virtual class adp_restart_base extends adp_base;
     event_span("waiting", beam, restart_at, last_time, seen_first, seen_last);
     void'(dln_report::check(
         seen_first >= 0,
-        $sformatf("beam %0d never showed SOLVER_STATUS.WAITING after %s at %0d", beam, what,
-                  restart_at)
+        $sformatf(
+            "beam %0d never showed SOLVER_STATUS.WAITING after %s at %0d", beam, what, restart_at)
     ));
     if (times.size() == 0) return;
     void'(dln_report::check(
@@ -202,7 +201,8 @@ virtual class adp_restart_base extends adp_base;
     event_span("waiting", beam, first, last, seen_first, seen_last);
     void'(dln_report::check(
         seen_first < 0,
-        $sformatf("beam %0d showed SOLVER_STATUS.WAITING at %0d %s", beam, seen_first, what)
+        $sformatf(
+            "beam %0d showed SOLVER_STATUS.WAITING at %0d %s", beam, seen_first, what)
     ));
   endfunction
 
@@ -215,13 +215,15 @@ virtual class adp_restart_base extends adp_base;
       if (times[i] > last) break;
       void'(dln_report::check(
           times[i] - previous <= POST_PERIOD + 1024,
-          $sformatf("beam %0d did not post between %0d and %0d %s", beam, previous, times[i], what)
+          $sformatf(
+              "beam %0d did not post between %0d and %0d %s", beam, previous, times[i], what)
       ));
       previous = times[i];
     end
     void'(dln_report::check(
         last - previous <= POST_PERIOD + 1024,
-        $sformatf("beam %0d did not post after %0d %s", beam, previous, what)
+        $sformatf(
+            "beam %0d did not post after %0d %s", beam, previous, what)
     ));
   endfunction
 

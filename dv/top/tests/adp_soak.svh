@@ -54,8 +54,13 @@ class adp_soak extends adp_restart_base;
     for (int b = 0; b < env.n_user; b++) scene.track(b);
     fill_scene(link_index(end_time) + 4000, keep_from, end_time - keep_from);
     dln_report::check_eq(scene.clip_count, 0, "clipped element samples");
-    dln_report::note($sformatf("%s: beam %0d re-points every %0d samples, AUX_CHANGED 0x%02h",
-                               name(), beam, PERIOD, changed));
+    dln_report::note($sformatf(
+                     "%s: beam %0d re-points every %0d samples, AUX_CHANGED 0x%02h",
+                     name(),
+                     beam,
+                     PERIOD,
+                     changed
+                     ));
 
     // Activate the first set and write both sets for the float check
     start_block();
@@ -77,8 +82,8 @@ class adp_soak extends adp_restart_base;
       if (i > 0) watch_until(commit_at[i-1] + 512);
       load_repoint_watched(beam, look_u[next], look_v[next]);
       commit_at[i] = (i == 0) ? env.commit_time(1024) : commit_at[i-1] + PERIOD;
-      dln_report::note($sformatf("%s: commit %0d of %0d at %0d", name(), i + 1, COMMITS,
-                                 commit_at[i]));
+      dln_report::note($sformatf(
+                       "%s: commit %0d of %0d at %0d", name(), i + 1, COMMITS, commit_at[i]));
       commit_changed(targets, changed, commit_at[i], 8'(i + 2));
       meta($sformatf("commit_time_%0d", i), commit_at[i]);
 
@@ -99,26 +104,29 @@ class adp_soak extends adp_restart_base;
       if (b == beam) continue;
       void'(dln_report::check(
           good_during[b] > 0 && good_during[b] + 2048 + WINDOW + 1024 < commit_at[COMMITS-1],
-          $sformatf("beam %0d has no post with room for a window inside the series", b)
+          $sformatf(
+              "beam %0d has no post with room for a window inside the series", b)
       ));
     end
 
     // Check the steady beams, then the swinging beam
     for (int b = 0; b < env.n_user; b++) begin
       dln_report::check_eq(faults_total[b], 0, $sformatf("FAULTS[%0d]", b));
-      dln_report::measure($sformatf("adp_soak_posts_b%0d", b),
-                          real'(event_count("post", b, commit_at[0], env.time_now())));
+      dln_report::measure($sformatf("adp_soak_posts_b%0d", b), real'(event_count(
+                          "post", b, commit_at[0], env.time_now())));
       if (b == beam) begin
         longint seen_first;
         longint seen_last;
         event_span("waiting", b, commit_at[1], env.time_now(), seen_first, seen_last);
         void'(dln_report::check(
             seen_first >= 0 && seen_last > commit_at[COMMITS-1] - 4096,
-            $sformatf("beam %0d did not stay WAITING while it restarted every 50 us", b)
+            $sformatf(
+                "beam %0d did not stay WAITING while it restarted every 50 us", b)
         ));
         continue;
       end
-      check_not_waiting(b, commit_at[0] - 2 * WINDOW, env.time_now(), "with its auxiliary beams unchanged");
+      check_not_waiting(b, commit_at[0] - 2 * WINDOW, env.time_now(),
+                        "with its auxiliary beams unchanged");
       check_posting(b, commit_at[0] - POST_PERIOD, env.time_now() - 2048, "while the commits ran");
       dln_report::check_eq(event_count("skip", b, commit_at[0], env.time_now()), 0, $sformatf(
                            "SKIPS[%0d] while the commits ran", b));
