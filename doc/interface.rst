@@ -303,8 +303,8 @@ canceller weights for a beam every 64 rounds.
 * A snapshot from an invalid frame, or with a saturated main or selected auxiliary sample,
   is skipped, leaves the problem's state unchanged for that round and counts in
   ``SKIPS``. So does a snapshot that a problem lacks in a round, which happens only around
-  a reset of the block or a re-sync. Snapshots discarded while a beam waits for its
-  restart after an adapt reset are not counted.
+  a reset of the block or a re-sync. Snapshots discarded around a restart are
+  not counted (see Restarts).
 * The forgetting factor of beam ``u`` is ``1 - 2^-LAMBDA_SHIFT``, with ``LAMBDA_SHIFT``
   from 6 to 12 (other values are clamped).
 * Beam ``u`` posts in rounds ``16 u`` to ``16 u + 15`` of every 64, from two problems per
@@ -315,17 +315,102 @@ canceller weights for a beam every 64 rounds.
   ``IRQ_STATUS.SOLVER_FAULT``, and counts in ``FAULTS``. A post window that saw a fault or
   a skipped snapshot of the beam does not post, so the beam's weights freeze until it is
   reset.
-* An adapt reset (``ADAPT_CTRL.RESET``) zeroes every canceller weight of the beam from the
-  reset frame on, so ``Y = B``, and restarts each problem from ``R = sqrt(delta) I`` and
-  ``z = 0`` with snapshots taken at or after the reset frame. The reset frame is the first
-  frame whose tag is at least ``TIME - 52`` in the large build (``TIME - 50`` in the small
-  build), with ``TIME`` the sample time of the cycle in which the write completes.
-  ``AUX_SEL`` and the fault are taken at the reset. A subband stays zeroed until it takes
-  a solution computed after the reset, and a post that has not switched by the reset
-  frame is dropped, though ``POSTS`` has counted it.
-* A commit that switches the auxiliary set resets, in the same way, every user beam whose
-  ``AUX_SEL`` is not empty when the switching frame starts. The switching frame is the
-  reset frame. Mask and calibration commits do not reset.
+* A restart returns every problem of a beam to ``R = sqrt(delta) I`` and ``z = 0``. Adapt
+  resets, auxiliary-set commits, calibration commits and mask commits restart beams, as
+  described in Restarts below.
+
+Restarts
+~~~~~~~~
+
+Each kind of restart acts on a restart frame. From that frame on, the beam's solver uses
+only snapshots of that frame and later ones, and the snapshots that the beam would have
+taken from the restart frame until its problems restart are discarded and not counted in
+``SKIPS``. The problems restart between one and three rounds after the restart frame, once
+a whole round of snapshots from the restart frame onward has been captured. When they
+restart, the beam's ``SOLVER_STATUS.FAULT`` clears, the solver takes the beam's
+``AUX_SEL``, and a post window of the beam in progress is aborted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Beams restarted
+     - Restart frame
+     - Canceller weights until the first post after the restart
+   * - Adapt reset (``ADAPT_CTRL.RESET``)
+     - The beam written
+     - The reset frame: the first frame whose tag is at least ``TIME - 52`` in the large
+       build (``TIME - 50`` in the small build), with ``TIME`` the sample time of the
+       cycle in which the write completes
+     - Zero from the restart frame on
+   * - Commit of the auxiliary set
+     - Every user beam whose ``AUX_SEL`` has a bit in common with the entry's
+       ``AUX_CHANGED``, with ``AUX_SEL`` taken when the switching frame starts
+     - The switching frame (tag ``T``)
+     - Zero from the restart frame on
+   * - Commit of the calibration bank or the mask
+     - Every user beam whose ``AUX_SEL`` is not empty when the restart frame starts
+     - Frame ``T / 16 + 15`` of the entry's generation (tag ``T + 240``)
+     - The weights in use before the restart
+
+After an adapt reset or an auxiliary-set restart, ``Y = B`` from the restart frame on, and
+each subband stays zeroed until it switches to a solution computed after the restart. A
+post that has not switched by the restart frame is dropped, though ``POSTS`` has counted
+it, and no post window that is open at the restart frame posts. After a calibration or mask restart nothing is zeroed. Every subband keeps the weights
+it had until the first post after the restart replaces them, and a subband held in that
+post keeps them longer.
+
+A beam that selects no auxiliary beam that the auxiliary commit changed keeps its solver
+state and its weights. Set ``AUX_CHANGED`` before each auxiliary commit to the auxiliary
+beams whose weights the commit really changes, so that a re-point of one beam does not
+restart the others. Its reset value (all ones) restarts every beam with a non-empty
+``AUX_SEL``, and a value of zero restarts none.
+
+Calibration and mask commits
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A calibration or mask commit changes the element samples from time ``T``, and each frame
+of the analysis bank mixes the samples of 16 frames. Frames ``T / 16`` to ``T / 16 + 14``
+at the beamformer output therefore hold samples from both sides of ``T``, and frame
+``T / 16 + 15`` is the first one made only from samples at ``T`` or later. Snapshots of
+frames ``T / 16`` to ``T / 16 + 14`` are skips for every user beam. They leave the problem
+state unchanged, are not counted in ``SKIPS``, and spoil a post window that receives one,
+like any other skip. A post window that receives no skipped snapshot posts as usual, even
+after ``T``, because it rests only on snapshots of frames before ``T / 16``.
+
+When a second calibration or mask commit of the same generation applies before the restart
+frame of the first, the skips run on from the first commit's frame ``T / 16`` and the beams
+restart once, at the restart frame of the second commit. Only frames of the commit's own
+generation count. If a re-sync ends the timeline before frame ``T / 16 + 15`` has left the
+beamformer, the commit restarts no beam, and the skips end with the timeline. In that case
+write ``ADAPT_CTRL.RESET`` for the adapting beams after the re-sync.
+
+Restart spacing
+^^^^^^^^^^^^^^^
+
+The first post after a restart comes from the first post window of the beam that starts
+after all 32 of its problems have restarted. A window that starts in round ``W`` solves
+subband ``k`` from the problem state after round ``W + k / 2`` (integer division), and a
+subband whose solution rests on fewer than 32 applied updates since the restart is held in
+the post. With no skipped snapshots, the beam switches to a post in which no subband is
+held for its update count between 48 and 114 rounds after its restart frame, depending on
+where the restart frame falls in the beam's 64-round post schedule.
+
+A beam therefore needs a restart spacing of 114 rounds (116,736 samples, about 253 us):
+its next restart request must take effect at least that long after the previous restart
+frame. The request takes effect at its restart frame for an adapt reset or an auxiliary
+restart, and at frame ``T / 16`` for a calibration or mask commit, where its skips begin.
+A restart that comes sooner can cost the beam its post, and a beam whose restarts always
+come sooner may never post. Until it posts again the beam keeps what it had:
+
+* the weights in use before the run of restarts, if every restart of the run came from a
+  calibration or mask commit, and
+* zero weights, from the first restart of the run that came from an adapt reset or an
+  auxiliary commit.
+
+When requests of different kinds restart a beam before its problems have restarted, the
+beam restarts once, from the last of the restart frames, and its weights are zero if any
+of the requests zeroes them.
 
 Accuracy
 --------
@@ -510,14 +595,18 @@ it:
 A refused request changes nothing except ``COMMIT_STATUS``, ``IRQ_STATUS.COMMIT_ERR`` and
 ``PSLVERR``, which is high on the refused write. An accepted request (code 0, ``OK``)
 becomes one pending entry. The entry keeps its targets, ``T``, the epoch, the current
-generation and, if it names the mask, a copy of ``MASK_SHADOW`` taken at acceptance, so
-later shadow writes affect only later commits.
+generation, a copy of ``MASK_SHADOW`` if it names the mask, and a copy of ``AUX_CHANGED``
+if it names the auxiliary set, both taken at acceptance, so later writes to these registers
+affect only later commits.
 
 A pending entry applies each of its targets at time ``T`` of its own generation:
 
 * The calibration bank and the mask switch at the ingress on the sample with time ``T``.
 * User beam weights and the auxiliary set switch at the beamformer on frame ``T``: every
   subband of that frame and later frames uses the new bank.
+* The switch of the auxiliary set restarts the user beams whose ``AUX_SEL`` meets the
+  entry's copy of ``AUX_CHANGED``, and a calibration or mask switch restarts every user
+  beam with a non-empty ``AUX_SEL`` at frame ``T / 16 + 15`` (see Restarts).
 
 As each target applies, its bank flips (its shadow becomes active and the old active
 becomes shadow) and its ``ACTIVE_EPOCH`` takes the entry's epoch. The entry stays pending
