@@ -19,6 +19,7 @@ module dln_comb
     output logic      [  N_USER:0]                         comb_wbank_bank,
     input  dln_wgt_t  [N_BEAM-1:0][N_LANE-1:0][N_ELEM-1:0] wbank_comb_weight,
     input  dln_pend_t [  N_USER:0]                         wbank_comb_pend,
+    input  logic      [ N_AUX-1:0]                         wbank_comb_aux_changed,
     output logic      [  N_USER:0]                         comb_wbank_applied,
     output logic      [N_BEAM-1:0]                         comb_wbank_sat,
 
@@ -28,7 +29,7 @@ module dln_comb
     output dln_side_t                           comb_canc_side,
     output logic      [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch,
 
-    output logic comb_snap_aux_switch
+    output logic [N_AUX-1:0] comb_snap_aux_changed
 );
 
   // Target of the auxiliary set in the bank, pend and applied vectors
@@ -56,19 +57,19 @@ module dln_comb
   logic        [  N_USER-1:0][EPOCH_W-1:0]             epoch_next;
   logic                                                rd_en_q;
 
-  dln_side_t                                           side_pipe_q       [OUT_STAGE+1];
-  logic        [  N_USER-1:0][EPOCH_W-1:0]             epoch_pipe_q      [OUT_STAGE+1];
-  logic        [ OUT_STAGE:0]                          aux_switch_pipe_q;
+  dln_side_t                                           side_pipe_q        [OUT_STAGE+1];
+  logic        [  N_USER-1:0][EPOCH_W-1:0]             epoch_pipe_q       [OUT_STAGE+1];
+  logic        [ OUT_STAGE:0][  N_AUX-1:0]             aux_changed_pipe_q;
 
   dln_cpx_t    [  N_ELEM-1:0][ N_LANE-1:0]             data_p0;
   dln_cpx_t    [  N_ELEM-1:0][ N_LANE-1:0]             data_p1;
   dln_cpx_t    [  N_LANE-1:0][ N_ELEM-1:0]             lane_data_p2;
   dln_wgt_t    [  N_BEAM-1:0][ N_LANE-1:0][N_ELEM-1:0] weight_p2;
 
-  logic signed [   SUM_W-1:0]                          sum_re            [     N_BEAM] [N_LANE];
-  logic signed [   SUM_W-1:0]                          sum_im            [     N_BEAM] [N_LANE];
-  logic signed [ ROUND_W-1:0]                          round_re_q        [     N_BEAM] [N_LANE];
-  logic signed [ ROUND_W-1:0]                          round_im_q        [     N_BEAM] [N_LANE];
+  logic signed [   SUM_W-1:0]                          sum_re             [     N_BEAM] [N_LANE];
+  logic signed [   SUM_W-1:0]                          sum_im             [     N_BEAM] [N_LANE];
+  logic signed [ ROUND_W-1:0]                          round_re_q         [     N_BEAM] [N_LANE];
+  logic signed [ ROUND_W-1:0]                          round_im_q         [     N_BEAM] [N_LANE];
   dln_cpx_t    [  N_BEAM-1:0][ N_LANE-1:0]             beam_out_q;
   logic        [  N_BEAM-1:0][ N_LANE-1:0]             clip_out_q;
 
@@ -110,25 +111,26 @@ module dln_comb
     end
   end
 
-  // Carry sideband, epochs and the auxiliary switch with the data
+  // Carry sideband, epochs and the auxiliary change mask of a switch with the data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s <= OUT_STAGE; s++) begin
         side_pipe_q[s]  <= '0;
         epoch_pipe_q[s] <= '0;
       end
-      aux_switch_pipe_q <= '0;
+      aux_changed_pipe_q <= '0;
     end else begin
       side_pipe_q[0] <= afb_comb_side;
-      aux_switch_pipe_q <= {aux_switch_pipe_q[OUT_STAGE-1:0], commit_hit[AUX_SET]};
+      aux_changed_pipe_q[0] <= commit_hit[AUX_SET] ? wbank_comb_aux_changed : '0;
       for (int unsigned u = 0; u < N_USER; u++) begin
         if (epoch_en[u]) begin
           epoch_pipe_q[0][u] <= epoch_next[u];
         end
       end
       for (int unsigned s = 1; s <= OUT_STAGE; s++) begin
-        side_pipe_q[s]  <= side_pipe_q[s-1];
-        epoch_pipe_q[s] <= epoch_pipe_q[s-1];
+        side_pipe_q[s]        <= side_pipe_q[s-1];
+        epoch_pipe_q[s]       <= epoch_pipe_q[s-1];
+        aux_changed_pipe_q[s] <= aux_changed_pipe_q[s-1];
       end
     end
   end
@@ -211,7 +213,7 @@ module dln_comb
   assign comb_canc_sat = clip_out_q;
   assign comb_canc_side = side_pipe_q[OUT_STAGE];
   assign comb_canc_epoch = epoch_pipe_q[OUT_STAGE];
-  assign comb_snap_aux_switch = aux_switch_pipe_q[OUT_STAGE];
+  assign comb_snap_aux_changed = aux_changed_pipe_q[OUT_STAGE];
 
   // Saturation helpers
   function automatic logic clips(input logic signed [ROUND_W-1:0] value);

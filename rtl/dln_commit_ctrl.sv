@@ -5,6 +5,7 @@ module dln_commit_ctrl
 #(
     parameter  int unsigned N_ELEM = 32,
     parameter  int unsigned N_USER = 4,
+    parameter  int unsigned N_AUX  = 8,
     localparam int unsigned N_TGT  = N_USER + 3
 ) (
     input logic clk_i,
@@ -16,6 +17,7 @@ module dln_commit_ctrl
     input  logic      [EPOCH_W-1:0] regfile_commit_epoch,
     input  logic      [ TIME_W-1:0] regfile_commit_time,
     input  logic      [ N_ELEM-1:0] regfile_commit_mask,
+    input  logic      [  N_AUX-1:0] regfile_commit_aux_changed,
     output dln_code_e               commit_regfile_code,
     output dln_code_e               commit_regfile_cancel_code,
     output logic                    commit_regfile_sync_cancel,
@@ -25,16 +27,20 @@ module dln_commit_ctrl
     input logic          [N_TGT-1:0] target_commit_applied,
     input logic          [N_TGT-1:0] loader_commit_open,
 
-    output logic      [ N_TGT-1:0]              commit_pending,
-    output logic      [ N_TGT-1:0]              commit_accept,
-    output dln_pend_t [ N_TGT-1:0]              commit_pend,
-    output logic      [ N_TGT-1:0][EPOCH_W-1:0] commit_epoch,
-    output logic      [N_ELEM-1:0]              commit_mask_next
+    output logic        [ N_TGT-1:0]              commit_pending,
+    output logic        [ N_TGT-1:0]              commit_accept,
+    output dln_pend_t   [ N_TGT-1:0]              commit_pend,
+    output logic        [ N_TGT-1:0][EPOCH_W-1:0] commit_epoch,
+    output logic        [N_ELEM-1:0]              commit_mask_next,
+    output logic        [ N_AUX-1:0]              commit_aux_changed,
+    output dln_change_t                           commit_change
 );
 
   localparam int unsigned N_ENTRY = N_TGT;
   localparam int unsigned ENTRY_W = $clog2(N_ENTRY);
   localparam int unsigned HALF_W = TIME_W / 2;
+  localparam int unsigned TGT_AUX = N_USER;
+  localparam int unsigned TGT_CAL = N_USER + 1;
   localparam int unsigned TGT_MASK = N_USER + 2;
 
   typedef struct packed {
@@ -43,28 +49,33 @@ module dln_commit_ctrl
     logic [TIME_W-1:0]  time_at;
     logic [GEN_W-1:0]   gen;
     logic [EPOCH_W-1:0] epoch;
+    logic [N_AUX-1:0]   aux_changed;
     logic               reached;
   } entry_t;
 
-  entry_t [N_ENTRY-1:0]              entry_q;
+  entry_t      [N_ENTRY-1:0]              entry_q;
 
-  logic   [   HALF_W:0]              lead_lo_q;
-  logic   [   HALF_W:0]              lead_hi_q;
-  logic                              time_running;
-  logic                              late;
+  logic        [   HALF_W:0]              lead_lo_q;
+  logic        [   HALF_W:0]              lead_hi_q;
+  logic                                   time_running;
+  logic                                   late;
 
-  logic   [N_ENTRY-1:0]              entry_live;
-  logic   [N_ENTRY-1:0]              entry_reached;
-  logic   [N_ENTRY-1:0]              entry_named;
-  logic   [N_ENTRY-1:0]              entry_drop;
-  logic   [N_ENTRY-1:0]              entry_sync_drop;
-  logic   [N_ENTRY-1:0]              entry_alloc;
-  logic   [ENTRY_W-1:0]              free_slot;
-  logic                              accept;
+  logic        [N_ENTRY-1:0]              entry_live;
+  logic        [N_ENTRY-1:0]              entry_reached;
+  logic        [N_ENTRY-1:0]              entry_named;
+  logic        [N_ENTRY-1:0]              entry_drop;
+  logic        [N_ENTRY-1:0]              entry_sync_drop;
+  logic        [N_ENTRY-1:0]              entry_alloc;
+  logic        [ENTRY_W-1:0]              free_slot;
+  logic                                   accept;
 
-  logic   [ N_ELEM-1:0]              mask_next_q;
-  logic   [  N_TGT-1:0][EPOCH_W-1:0] epoch_q;
-  logic   [  N_TGT-1:0]              commit_waiting;
+  logic        [ N_ELEM-1:0]              mask_next_q;
+  logic        [  N_TGT-1:0][EPOCH_W-1:0] epoch_q;
+  logic        [  N_TGT-1:0]              commit_waiting;
+  logic        [  N_AUX-1:0]              aux_changed;
+  logic                                   change_cal;
+  logic                                   change_mask;
+  dln_change_t                            change_q;
 
   // Compare 64-bit times as two 32-bit halves side by side
   function automatic logic time_ge(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
@@ -198,12 +209,13 @@ module dln_commit_ctrl
     end else begin
       for (int unsigned i = 0; i < N_ENTRY; i++) begin
         if (entry_alloc[i]) begin
-          entry_q[i].targets <= regfile_commit_targets;
-          entry_q[i].waiting <= regfile_commit_targets;
-          entry_q[i].time_at <= regfile_commit_time;
-          entry_q[i].gen     <= ingress_wbank_time.gen;
-          entry_q[i].epoch   <= regfile_commit_epoch;
-          entry_q[i].reached <= 1'b0;
+          entry_q[i].targets     <= regfile_commit_targets;
+          entry_q[i].waiting     <= regfile_commit_targets;
+          entry_q[i].time_at     <= regfile_commit_time;
+          entry_q[i].gen         <= ingress_wbank_time.gen;
+          entry_q[i].epoch       <= regfile_commit_epoch;
+          entry_q[i].aux_changed <= regfile_commit_aux_changed;
+          entry_q[i].reached     <= 1'b0;
         end else if (entry_drop[i]) begin
           entry_q[i].targets <= '0;
           entry_q[i].waiting <= '0;
@@ -241,7 +253,38 @@ module dln_commit_ctrl
     end
   end
 
-  assign commit_epoch     = epoch_q;
-  assign commit_mask_next = mask_next_q;
+  // Give the comb the auxiliary change mask of the entry waiting on the set
+  always_comb begin
+    aux_changed = '0;
+    for (int unsigned i = 0; i < N_ENTRY; i++) begin
+      if (entry_q[i].waiting[TGT_AUX]) begin
+        aux_changed = aux_changed | entry_q[i].aux_changed;
+      end
+    end
+  end
+
+  // Report calibration and mask switches with their commit time
+  assign change_cal  = target_commit_applied[TGT_CAL] && commit_waiting[TGT_CAL];
+  assign change_mask = target_commit_applied[TGT_MASK] && commit_waiting[TGT_MASK];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_q <= '0;
+    end else begin
+      change_q.valid <= change_cal || change_mask;
+      if (change_cal) begin
+        change_q.gen     <= commit_pend[TGT_CAL].gen;
+        change_q.time_at <= commit_pend[TGT_CAL].time_at;
+      end else if (change_mask) begin
+        change_q.gen     <= commit_pend[TGT_MASK].gen;
+        change_q.time_at <= commit_pend[TGT_MASK].time_at;
+      end
+    end
+  end
+
+  assign commit_epoch       = epoch_q;
+  assign commit_mask_next   = mask_next_q;
+  assign commit_aux_changed = aux_changed;
+  assign commit_change      = change_q;
 
 endmodule

@@ -76,6 +76,13 @@ package dln_pkg;
     logic [EPOCH_W-1:0] epoch;
   } dln_pend_t;
 
+  // Calibration or mask switch at the ingress, a one-cycle pulse with its commit time
+  typedef struct packed {
+    logic              valid;
+    logic [GEN_W-1:0]  gen;
+    logic [TIME_W-1:0] time_at;
+  } dln_change_t;
+
   // Output stream sideband (tuser of the beam ports)
   typedef struct packed {
     logic               disc;

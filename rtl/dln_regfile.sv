@@ -43,6 +43,7 @@ module dln_regfile
     output logic      [EPOCH_W-1:0]              regfile_commit_epoch,
     output logic      [ TIME_W-1:0]              regfile_commit_time,
     output logic      [ N_ELEM-1:0]              regfile_commit_mask,
+    output logic      [  N_AUX-1:0]              regfile_commit_aux_changed,
     input  dln_code_e                            commit_regfile_code,
     input  dln_code_e                            commit_regfile_cancel_code,
     input  logic                                 commit_regfile_sync_cancel,
@@ -123,6 +124,7 @@ module dln_regfile
   dln_code_e                                                   cancel_code_q;
   dln_code_e                                                   sync_code_q;
   logic      [    N_ELEM-1:0]                                  mask_shadow_q;
+  logic      [     N_AUX-1:0]                                  aux_changed_q;
   logic      [     N_IRQ-1:0]                                  irq_status_q;
   logic      [     N_IRQ-1:0]                                  irq_enable_q;
   logic      [     N_IRQ-1:0]                                  irq_set;
@@ -252,6 +254,7 @@ module dln_regfile
       end
       REG_MASK_SHADOW: read_data[N_ELEM-1:0] = mask_shadow_q;
       REG_MASK_ACTIVE: read_data[N_ELEM-1:0] = ingress_wbank_mask_active;
+      REG_AUX_CHANGED: read_data[N_AUX-1:0] = aux_changed_q;
       REG_IRQ_STATUS: read_data = APB_DATA_W'(irq_status_q);
       REG_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable_q);
       REG_DELTA: read_data = APB_DATA_W'(delta_q);
@@ -297,16 +300,17 @@ module dln_regfile
     end
   end
 
-  assign s_apb_prdata           = read_data;
-  assign s_apb_pslverr          = done && (!mapped || (s_apb_pwrite && write_error));
+  assign s_apb_prdata               = read_data;
+  assign s_apb_pslverr              = done && (!mapped || (s_apb_pwrite && write_error));
 
   // Requests to the commit controller
-  assign regfile_commit_req     = wr && (s_apb_paddr == REG_COMMIT);
-  assign regfile_cancel_req     = wr && (s_apb_paddr == REG_CANCEL);
-  assign regfile_commit_targets = targets_of(s_apb_pwdata);
-  assign regfile_commit_epoch   = s_apb_pwdata[COMMIT_EPOCH_LSB+:EPOCH_W];
-  assign regfile_commit_time    = commit_time_q;
-  assign regfile_commit_mask    = mask_shadow_q;
+  assign regfile_commit_req         = wr && (s_apb_paddr == REG_COMMIT);
+  assign regfile_cancel_req         = wr && (s_apb_paddr == REG_CANCEL);
+  assign regfile_commit_targets     = targets_of(s_apb_pwdata);
+  assign regfile_commit_epoch       = s_apb_pwdata[COMMIT_EPOCH_LSB+:EPOCH_W];
+  assign regfile_commit_time        = commit_time_q;
+  assign regfile_commit_mask        = mask_shadow_q;
+  assign regfile_commit_aux_changed = aux_changed_q;
 
   // Control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -318,6 +322,7 @@ module dln_regfile
       commit_word_q <= '0;
       cancel_word_q <= '0;
       mask_shadow_q <= '0;
+      aux_changed_q <= '1;
       irq_enable_q  <= '0;
       adapt_q       <= '0;
       delta_q       <= QRD_DIAG_W'(DELTA_RESET);
@@ -333,6 +338,7 @@ module dln_regfile
         REG_COMMIT: commit_word_q <= s_apb_pwdata;
         REG_CANCEL: cancel_word_q <= s_apb_pwdata;
         REG_MASK_SHADOW: mask_shadow_q <= s_apb_pwdata[N_ELEM-1:0];
+        REG_AUX_CHANGED: aux_changed_q <= s_apb_pwdata[N_AUX-1:0];
         REG_IRQ_ENABLE: irq_enable_q <= s_apb_pwdata[N_IRQ-1:0];
         REG_DELTA: delta_q <= s_apb_pwdata[QRD_DIAG_W-1:0];
         REG_R_FLOOR: r_floor_q <= s_apb_pwdata[QRD_DIAG_W-1:0];

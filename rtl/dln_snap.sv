@@ -17,16 +17,18 @@ module dln_snap
     input dln_cpx_t  [ N_AUX-1:0][N_LANE-1:0] comb_canc_aux,
     input logic      [N_BEAM-1:0][N_LANE-1:0] comb_canc_sat,
     input dln_side_t                          comb_canc_side,
-    input logic                               comb_snap_aux_switch,
+    input logic      [ N_AUX-1:0]             comb_snap_aux_changed,
 
     // Adaptation control
-    input logic [N_USER-1:0][SHIFT_W-1:0] wbank_snap_input_shift,
-    input logic [N_USER-1:0][  N_AUX-1:0] wbank_snap_aux_sel,
-    input logic [N_USER-1:0]              wbank_snap_reset,
+    input logic        [N_USER-1:0][SHIFT_W-1:0] wbank_snap_input_shift,
+    input logic        [N_USER-1:0][  N_AUX-1:0] wbank_snap_aux_sel,
+    input logic        [N_USER-1:0]              wbank_snap_reset,
+    input dln_change_t                           wbank_snap_change,
 
     // Solver issue stream
     output dln_qrd_issue_t              snap_qrd_issue,
     output logic           [N_USER-1:0] snap_qrd_reset,
+    output logic           [N_USER-1:0] snap_top_keep,
 
     // Status
     output logic [N_USER-1:0] snap_wbank_skip
@@ -51,12 +53,18 @@ module dln_snap
   // Cycles from the RAM read to the issue port
   localparam int unsigned ISSUE_LAT = 3;
 
+  // Frames after a calibration or mask switch whose analysis history still mixes both sides
+  localparam int unsigned SETTLE_FRAMES = PROTO_LEN / HOP - 1;
+  localparam int unsigned HALF_W = TIME_W / 2;
+  localparam logic [HALF_W:0] SETTLE_SPAN = (HALF_W + 1)'(SETTLE_FRAMES * HOP);
+
   if (N_USER < 1 || N_USER > MAX_USER || N_AUX < 1 || N_AUX > MAX_AUX || N_PROB > QRD_N_SLOT)
   begin : g_param_check
     $error("dln_snap supports 1 to 4 user beams and 1 to 8 auxiliary beams");
   end
 
   typedef struct packed {
+    logic                 settle;
     logic                 bad;
     logic [N_AUX-1:0]     aux_sat;
     dln_cpx_t [N_AUX-1:0] aux;
@@ -77,8 +85,12 @@ module dln_snap
   logic                                  capture_valid_p0;
   logic     [    SLOT_W-1:0]             capture_slot_p0;
   logic     [    N_USER-1:0]             capture_reset_p0;
-  logic                                  capture_switch_p0;
-  logic     [    N_USER-1:0]             capture_sel_any_p0;
+  logic     [     N_AUX-1:0]             capture_changed_p0;
+  logic     [    N_USER-1:0][ N_AUX-1:0] capture_sel_p0;
+  logic                                  capture_gen_hit_p0;
+  logic                                  capture_first_hit_p0;
+  logic                                  capture_restart_hit_p0;
+  logic     [    N_USER-1:0]             capture_zero_p0;
   logic                                  capture_frame_start_p0;
   logic                                  capture_round_start_p0;
   logic     [   FRAME_W-1:0]             capture_frame_p0;
@@ -91,6 +103,28 @@ module dln_snap
   logic     [    SLOT_W-1:0]             capture_slot_p1;
   logic     [   FRAME_W-1:0]             capture_frame_p1;
   logic                                  capture_round_start_p1;
+  logic                                  capture_settle_p1;
+
+  // Calibration and mask switches: commit time plus the settling span, then the run state
+  logic                                  change_valid_p1;
+  logic     [     GEN_W-1:0]             change_gen_p1;
+  logic     [    TIME_W-1:0]             change_time_p1;
+  logic     [      HALF_W:0]             change_low_p1;
+  logic                                  change_valid_p2;
+  logic     [     GEN_W-1:0]             change_gen_p2;
+  logic     [    TIME_W-1:0]             change_time_p2;
+  logic     [    TIME_W-1:0]             change_restart_p2;
+  logic                                  change_run_q;
+  logic                                  change_started_q;
+  logic     [     GEN_W-1:0]             change_gen_q;
+  logic     [    TIME_W-1:0]             change_first_q;
+  logic     [    TIME_W-1:0]             change_restart_q;
+  logic                                  change_frame_p0;
+  logic                                  change_restart_p0;
+  logic                                  change_drop_p0;
+  logic                                  settle_frame_p0;
+  logic                                  settle_now_p0;
+  logic                                  settle_frame_q;
 
   // Round state
   logic     [   FRAME_W-1:0]             frame_q;
@@ -114,6 +148,8 @@ module dln_snap
   restart_e [    N_USER-1:0]             restart_d;
   logic     [    N_USER-1:0]             restart_p0;
   logic     [    N_USER-1:0]             restart_p1;
+  logic     [    N_USER-1:0]             zero_q;
+  logic     [    N_USER-1:0]             keep_p1;
 
   // Issue pipeline
   logic     [   ROUND_W-1:0]             issue_count_q;
@@ -141,6 +177,7 @@ module dln_snap
   logic     [    USER_W-1:0]             issue_beam_p2;
   logic                                  issue_filled_p2;
   logic                                  issue_hold_p2;
+  logic                                  issue_settle_p2;
   word_t                                 issue_word_p2;
   logic     [     N_AUX-1:0]             issue_sel_p2;
   logic     [   SHIFT_W-1:0]             issue_shift_p2;
@@ -154,8 +191,6 @@ module dln_snap
   logic                                  issue_skip_p3;
   dln_cpx_t                              issue_main_p3;
   dln_cpx_t [   MAX_AUX-1:0]             issue_aux_p3;
-
-  logic                                  unused_side;
 
   // Frame within the round chosen for a problem
   function automatic logic [FRAME_W-1:0] frame_pick(input logic [SEED_W-1:0] seed,
@@ -176,25 +211,33 @@ module dln_snap
     return SAMPLE_W'((doubled + (SAMPLE_W + 1)'(1)) >>> 1);
   endfunction
 
-  // Frame tag and generation are not needed
-  assign unused_side = ^{comb_canc_side.gen, comb_canc_side.tag};
-
   // Register the tap. The slot resets to 15 so that no frame starts before the first real slot 0.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       capture_valid_p0   <= 1'b0;
       capture_slot_p0    <= SLOT_W'(N_SLOT - 1);
       capture_reset_p0   <= '0;
-      capture_switch_p0  <= 1'b0;
-      capture_sel_any_p0 <= '0;
+      capture_changed_p0 <= '0;
+      capture_sel_p0     <= '0;
     end else begin
-      capture_valid_p0  <= comb_canc_side.valid;
-      capture_slot_p0   <= comb_canc_side.slot;
-      capture_reset_p0  <= wbank_snap_reset;
-      capture_switch_p0 <= comb_snap_aux_switch;
-      for (int unsigned u = 0; u < N_USER; u++) begin
-        capture_sel_any_p0[u] <= |wbank_snap_aux_sel[u];
-      end
+      capture_valid_p0   <= comb_canc_side.valid;
+      capture_slot_p0    <= comb_canc_side.slot;
+      capture_reset_p0   <= wbank_snap_reset;
+      capture_changed_p0 <= comb_snap_aux_changed;
+      capture_sel_p0     <= wbank_snap_aux_sel;
+    end
+  end
+
+  // Compare the frame at the tap with the calibration and mask run
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_gen_hit_p0     <= 1'b0;
+      capture_first_hit_p0   <= 1'b0;
+      capture_restart_hit_p0 <= 1'b0;
+    end else begin
+      capture_gen_hit_p0     <= (comb_canc_side.gen == change_gen_q);
+      capture_first_hit_p0   <= (comb_canc_side.tag == change_first_q);
+      capture_restart_hit_p0 <= (comb_canc_side.tag == change_restart_q);
     end
   end
 
@@ -238,6 +281,84 @@ module dln_snap
     end
   end
 
+  // Add the settling span to a switch time in two halves. A switch at the ingress reaches the
+  // tap through the analysis bank many cycles later, so the result is always ready first.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_valid_p1   <= 1'b0;
+      change_gen_p1     <= '0;
+      change_time_p1    <= '0;
+      change_low_p1     <= '0;
+      change_valid_p2   <= 1'b0;
+      change_gen_p2     <= '0;
+      change_time_p2    <= '0;
+      change_restart_p2 <= '0;
+    end else begin
+      change_valid_p1 <= wbank_snap_change.valid;
+      if (wbank_snap_change.valid) begin
+        change_gen_p1  <= wbank_snap_change.gen;
+        change_time_p1 <= wbank_snap_change.time_at;
+        change_low_p1  <= {1'b0, wbank_snap_change.time_at[HALF_W-1:0]} + SETTLE_SPAN;
+      end
+      change_valid_p2 <= change_valid_p1;
+      if (change_valid_p1) begin
+        change_gen_p2 <= change_gen_p1;
+        change_time_p2 <= change_time_p1;
+        change_restart_p2 <= {
+          change_time_p1[TIME_W-1:HALF_W] + HALF_W'(change_low_p1[HALF_W]),
+          change_low_p1[HALF_W-1:0]
+        };
+      end
+    end
+  end
+
+  // Judge each frame start against the run. Frames of the run's generation from the first
+  // switch time up to the restart frame are settling frames. A frame of another generation
+  // after the run has started ends the run without a restart.
+  assign change_frame_p0 = capture_frame_start_p0 && change_run_q && capture_gen_hit_p0;
+  assign change_restart_p0 = change_frame_p0 && capture_restart_hit_p0;
+  assign change_drop_p0 = capture_frame_start_p0 && change_run_q && change_started_q &&
+      !capture_gen_hit_p0;
+  assign settle_frame_p0 = change_frame_p0 && !capture_restart_hit_p0 &&
+      (change_started_q || capture_first_hit_p0);
+
+  // Open a run at a switch, or move the restart of a run of the same generation to the later one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_run_q     <= 1'b0;
+      change_started_q <= 1'b0;
+      change_gen_q     <= '0;
+      change_first_q   <= '0;
+      change_restart_q <= '0;
+    end else if (change_valid_p2) begin
+      change_restart_q <= change_restart_p2;
+      if (change_run_q && (change_gen_q == change_gen_p2)) begin
+        change_started_q <= change_started_q || settle_frame_p0;
+      end else begin
+        change_run_q     <= 1'b1;
+        change_started_q <= 1'b0;
+        change_gen_q     <= change_gen_p2;
+        change_first_q   <= change_time_p2;
+      end
+    end else if (change_restart_p0 || change_drop_p0) begin
+      change_run_q     <= 1'b0;
+      change_started_q <= 1'b0;
+    end else if (settle_frame_p0) begin
+      change_started_q <= 1'b1;
+    end
+  end
+
+  // Mark every slot of a settling frame
+  assign settle_now_p0 = capture_frame_start_p0 ? settle_frame_p0 : settle_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_frame_q <= 1'b0;
+    end else if (capture_frame_start_p0) begin
+      settle_frame_q <= settle_frame_p0;
+    end
+  end
+
   // Advance the capture pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,11 +366,13 @@ module dln_snap
       capture_slot_p1        <= '0;
       capture_frame_p1       <= '0;
       capture_round_start_p1 <= 1'b0;
+      capture_settle_p1      <= 1'b0;
     end else begin
       capture_valid_p1       <= capture_valid_p0;
       capture_slot_p1        <= capture_slot_p0;
       capture_frame_p1       <= capture_frame_p0;
       capture_round_start_p1 <= capture_round_start_p0;
+      capture_settle_p1      <= settle_now_p0;
     end
   end
 
@@ -272,6 +395,7 @@ module dln_snap
         filled_set[problem[PROB_W-1:0]] = write_en[u][l];
 
         write_word[u][l].main = capture_main_p1[u][l];
+        write_word[u][l].settle = capture_settle_p1;
         write_word[u][l].bad = !capture_valid_p1 || capture_sat_p1[u][l];
         for (int unsigned a = 0; a < N_AUX; a++) begin
           write_word[u][l].aux[a]     = capture_aux_p1[a][l];
@@ -343,10 +467,27 @@ module dln_snap
     end
   end
 
-  // Reset requests and auxiliary switches, taken at the frame in the capture stage
+  // Reset requests, auxiliary switches and restart frames, taken at the frame in the capture
+  // stage. Only resets and auxiliary switches zero the canceller.
   always_comb begin
     for (int unsigned u = 0; u < N_USER; u++) begin
-      capture_event_p0[u] = capture_reset_p0[u] || (capture_switch_p0 && capture_sel_any_p0[u]);
+      capture_zero_p0[u]  = capture_reset_p0[u] || |(capture_changed_p0 & capture_sel_p0[u]);
+      capture_event_p0[u] = capture_zero_p0[u] || (change_restart_p0 && |capture_sel_p0[u]);
+    end
+  end
+
+  // Remember whether a beam's coming restart zeroes its canceller
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_q <= '0;
+    end else begin
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        if (capture_zero_p0[u]) begin
+          zero_q[u] <= 1'b1;
+        end else if (restart_p0[u]) begin
+          zero_q[u] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -413,6 +554,7 @@ module dln_snap
       issue_filled_p1  <= 1'b0;
       issue_hold_p1    <= 1'b0;
       restart_p1       <= '0;
+      keep_p1          <= '0;
     end else begin
       issue_valid_p1   <= issue_valid_p0;
       issue_pass_p1    <= issue_pass_p0;
@@ -423,6 +565,7 @@ module dln_snap
       issue_filled_p1  <= filled_q[!write_buf_q][issue_problem_p0[PROB_W-1:0]];
       issue_hold_p1    <= issue_hold_p0;
       restart_p1       <= restart_p0;
+      keep_p1          <= restart_p0 & ~zero_q;
     end
   end
 
@@ -457,8 +600,9 @@ module dln_snap
   assign issue_sel_p2 = wbank_snap_aux_sel[issue_beam_p2];
   assign issue_shift_p2 = wbank_snap_input_shift[issue_beam_p2];
 
+  assign issue_settle_p2 = issue_filled_p2 && issue_word_p2.settle;
   assign issue_skip_p2 = issue_hold_p2 || !issue_filled_p2 || issue_word_p2.bad ||
-      |(issue_word_p2.aux_sat & issue_sel_p2);
+      issue_word_p2.settle || |(issue_word_p2.aux_sat & issue_sel_p2);
 
   assign issue_main_p2.re = scale(issue_word_p2.main.re, issue_shift_p2);
   assign issue_main_p2.im = scale(issue_word_p2.main.im, issue_shift_p2);
@@ -474,9 +618,9 @@ module dln_snap
     end
   end
 
-  // Drive the solver and the skip counters. Issues held for a restart are
-  // skips to the solver, but SKIPS counts only snapshots that were missing,
-  // from an invalid frame or saturated.
+  // Drive the solver and the skip counters. Issues held for a restart and
+  // snapshots of settling frames are skips to the solver, but SKIPS counts
+  // only snapshots that were missing, from an invalid frame or saturated.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_p3   <= 1'b0;
@@ -484,6 +628,7 @@ module dln_snap
       issue_pass_p3    <= '0;
       issue_skip_p3    <= 1'b0;
       snap_qrd_reset   <= '0;
+      snap_top_keep    <= '0;
       snap_wbank_skip  <= '0;
     end else begin
       issue_valid_p3   <= issue_valid_p2;
@@ -491,9 +636,10 @@ module dln_snap
       issue_pass_p3    <= issue_pass_p2;
       issue_skip_p3    <= issue_first_p2 && issue_skip_p2;
       snap_qrd_reset   <= restart_p1;
+      snap_top_keep    <= keep_p1;
       for (int unsigned u = 0; u < N_USER; u++) begin
         snap_wbank_skip[u] <= issue_first_p2 && issue_skip_p2 && !issue_hold_p2 &&
-            (32'(issue_beam_p2) == u);
+            !issue_settle_p2 && (32'(issue_beam_p2) == u);
       end
     end
   end

@@ -111,6 +111,7 @@ module dln_top
   logic           [      N_USER:0]                                comb_wbank_bank;
   dln_wgt_t       [    N_BEAM-1:0][       N_LANE-1:0][N_ELEM-1:0] wbank_comb_weight;
   dln_pend_t      [      N_USER:0]                                wbank_comb_pend;
+  logic           [     N_AUX-1:0]                                wbank_comb_aux_changed;
   logic           [      N_USER:0]                                comb_wbank_applied;
   logic           [    N_BEAM-1:0]                                comb_wbank_sat;
   dln_cpx_t       [    N_USER-1:0][       N_LANE-1:0]             comb_canc_main;
@@ -118,15 +119,18 @@ module dln_top
   logic           [    N_BEAM-1:0][       N_LANE-1:0]             comb_canc_sat;
   dln_side_t                                                      comb_canc_side;
   logic           [    N_USER-1:0][      EPOCH_W-1:0]             comb_canc_epoch;
-  logic                                                           comb_snap_aux_switch;
+  logic           [     N_AUX-1:0]                                comb_snap_aux_changed;
 
   // Snapshot unit and solver
   logic           [    N_USER-1:0][ADAPT_SHIFT_W-1:0]             wbank_snap_input_shift;
   logic           [    N_USER-1:0][        N_AUX-1:0]             wbank_snap_aux_sel;
   logic           [    N_USER-1:0]                                wbank_snap_reset;
+  dln_change_t                                                    wbank_snap_change;
   logic           [    N_USER-1:0]                                snap_wbank_skip;
   dln_qrd_issue_t                                                 snap_qrd_issue;
   logic           [    N_USER-1:0]                                snap_qrd_reset;
+  logic           [    N_USER-1:0]                                snap_top_keep;
+  logic           [    N_USER-1:0]                                top_keep_q;
   logic           [    N_USER-1:0][ QRD_LAMBDA_W-1:0]             wbank_qrd_lambda_shift;
   logic           [    N_USER-1:0][        N_AUX-1:0]             wbank_qrd_aux_sel;
   logic           [QRD_DIAG_W-1:0]                                wbank_qrd_delta;
@@ -145,6 +149,7 @@ module dln_top
   logic           [    USER_W-1:0]                                qrd_canc_post_beam;
   logic           [     N_SUB-1:0]                                qrd_canc_post_mask;
   logic           [    N_USER-1:0]                                qrd_canc_zero;
+  logic           [    N_USER-1:0]                                top_canc_solver_zero;
   logic           [    N_USER-1:0]                                top_canc_zero;
   logic           [    N_USER-1:0]                                canc_qrd_flip;
   logic           [    N_USER-1:0]                                canc_wbank_sat;
@@ -215,29 +220,30 @@ module dln_top
       .N_USER(N_USER),
       .N_AUX (N_AUX)
   ) u_comb (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .afb_comb_data       (afb_comb_data),
-      .afb_comb_side       (afb_comb_side),
-      .comb_wbank_rd_en    (comb_wbank_rd_en),
-      .comb_wbank_rd_slot  (comb_wbank_rd_slot),
-      .comb_wbank_bank     (comb_wbank_bank),
-      .wbank_comb_weight   (wbank_comb_weight),
-      .wbank_comb_pend     (wbank_comb_pend),
-      .comb_wbank_applied  (comb_wbank_applied),
-      .comb_wbank_sat      (comb_wbank_sat),
-      .comb_canc_main      (comb_canc_main),
-      .comb_canc_aux       (comb_canc_aux),
-      .comb_canc_sat       (comb_canc_sat),
-      .comb_canc_side      (comb_canc_side),
-      .comb_canc_epoch     (comb_canc_epoch),
-      .comb_snap_aux_switch(comb_snap_aux_switch)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .afb_comb_data         (afb_comb_data),
+      .afb_comb_side         (afb_comb_side),
+      .comb_wbank_rd_en      (comb_wbank_rd_en),
+      .comb_wbank_rd_slot    (comb_wbank_rd_slot),
+      .comb_wbank_bank       (comb_wbank_bank),
+      .wbank_comb_weight     (wbank_comb_weight),
+      .wbank_comb_pend       (wbank_comb_pend),
+      .wbank_comb_aux_changed(wbank_comb_aux_changed),
+      .comb_wbank_applied    (comb_wbank_applied),
+      .comb_wbank_sat        (comb_wbank_sat),
+      .comb_canc_main        (comb_canc_main),
+      .comb_canc_aux         (comb_canc_aux),
+      .comb_canc_sat         (comb_canc_sat),
+      .comb_canc_side        (comb_canc_side),
+      .comb_canc_epoch       (comb_canc_epoch),
+      .comb_snap_aux_changed (comb_snap_aux_changed)
   );
 
-  // Zero a beam's canceller at its adapt reset, or at an auxiliary switch if it selects any
+  // Zero a beam's canceller at its adapt reset, or at an auxiliary switch that changes a beam it selects
   always_comb begin
     for (int unsigned u = 0; u < N_USER; u++) begin
-      top_canc_zero[u] = wbank_snap_reset[u] || (comb_snap_aux_switch && |wbank_snap_aux_sel[u]);
+      top_canc_zero[u] = wbank_snap_reset[u] || |(comb_snap_aux_changed & wbank_snap_aux_sel[u]);
     end
   end
 
@@ -245,6 +251,25 @@ module dln_top
   // restarts the problems rounds later, and a window that had already
   // captured the beam would otherwise post pre-reset weights after the zeroing.
   assign top_qrd_reset = snap_qrd_reset | top_canc_zero;
+
+  // Drop the solver's own zero after a calibration or mask restart, which keeps the weights in
+  // use. The solver answers every reset with one zero pulse a cycle or more later, so the flag
+  // waits for that pulse.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      top_keep_q <= '0;
+    end else begin
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        if (snap_top_keep[u] && !top_canc_zero[u]) begin
+          top_keep_q[u] <= 1'b1;
+        end else if (qrd_canc_zero[u] || top_canc_zero[u]) begin
+          top_keep_q[u] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign top_canc_solver_zero = qrd_canc_zero & ~top_keep_q;
 
   // Snapshot capture and pass issue
   dln_snap #(
@@ -257,12 +282,14 @@ module dln_top
       .comb_canc_aux         (comb_canc_aux),
       .comb_canc_sat         (comb_canc_sat),
       .comb_canc_side        (comb_canc_side),
-      .comb_snap_aux_switch  (comb_snap_aux_switch),
+      .comb_snap_aux_changed (comb_snap_aux_changed),
       .wbank_snap_input_shift(wbank_snap_input_shift),
       .wbank_snap_aux_sel    (wbank_snap_aux_sel),
       .wbank_snap_reset      (wbank_snap_reset),
+      .wbank_snap_change     (wbank_snap_change),
       .snap_qrd_issue        (snap_qrd_issue),
       .snap_qrd_reset        (snap_qrd_reset),
+      .snap_top_keep         (snap_top_keep),
       .snap_wbank_skip       (snap_wbank_skip)
   );
 
@@ -312,7 +339,7 @@ module dln_top
       .qrd_canc_post_en   (qrd_canc_post_en),
       .qrd_canc_post_beam (qrd_canc_post_beam),
       .qrd_canc_post_mask (qrd_canc_post_mask),
-      .qrd_canc_zero      (qrd_canc_zero),
+      .qrd_canc_zero      (top_canc_solver_zero),
       .top_canc_zero      (top_canc_zero),
       .canc_qrd_flip      (canc_qrd_flip),
       .canc_wbank_sat     (canc_wbank_sat),
@@ -411,6 +438,7 @@ module dln_top
       .comb_wbank_bank               (comb_wbank_bank),
       .wbank_comb_weight             (wbank_comb_weight),
       .wbank_comb_pend               (wbank_comb_pend),
+      .wbank_comb_aux_changed        (wbank_comb_aux_changed),
       .comb_wbank_applied            (comb_wbank_applied),
       .comb_wbank_sat                (comb_wbank_sat),
       .wbank_canc_aux_sel            (wbank_canc_aux_sel),
@@ -419,6 +447,7 @@ module dln_top
       .wbank_snap_input_shift        (wbank_snap_input_shift),
       .wbank_snap_aux_sel            (wbank_snap_aux_sel),
       .wbank_snap_reset              (wbank_snap_reset),
+      .wbank_snap_change             (wbank_snap_change),
       .snap_wbank_skip               (snap_wbank_skip),
       .wbank_qrd_lambda_shift        (wbank_qrd_lambda_shift),
       .wbank_qrd_aux_sel             (wbank_qrd_aux_sel),

@@ -83,6 +83,7 @@ module dln_wbank
     input  logic      [  N_USER:0]                         comb_wbank_bank,
     output dln_wgt_t  [N_BEAM-1:0][N_LANE-1:0][N_ELEM-1:0] wbank_comb_weight,
     output dln_pend_t [  N_USER:0]                         wbank_comb_pend,
+    output logic      [ N_AUX-1:0]                         wbank_comb_aux_changed,
     input  logic      [  N_USER:0]                         comb_wbank_applied,
     input  logic      [N_BEAM-1:0]                         comb_wbank_sat,
 
@@ -90,10 +91,11 @@ module dln_wbank
     output logic [N_USER-1:0]            wbank_canc_bypass,
     input  logic [N_USER-1:0]            canc_wbank_sat,
 
-    output logic [N_USER-1:0][ADAPT_SHIFT_W-1:0] wbank_snap_input_shift,
-    output logic [N_USER-1:0][        N_AUX-1:0] wbank_snap_aux_sel,
-    output logic [N_USER-1:0]                    wbank_snap_reset,
-    input  logic [N_USER-1:0]                    snap_wbank_skip,
+    output logic        [N_USER-1:0][ADAPT_SHIFT_W-1:0] wbank_snap_input_shift,
+    output logic        [N_USER-1:0][        N_AUX-1:0] wbank_snap_aux_sel,
+    output logic        [N_USER-1:0]                    wbank_snap_reset,
+    output dln_change_t                                 wbank_snap_change,
+    input  logic        [N_USER-1:0]                    snap_wbank_skip,
 
     output logic          [    N_USER-1:0][QRD_LAMBDA_W-1:0] wbank_qrd_lambda_shift,
     output logic          [    N_USER-1:0][       N_AUX-1:0] wbank_qrd_aux_sel,
@@ -119,6 +121,7 @@ module dln_wbank
   logic      [   EPOCH_W-1:0]              regfile_commit_epoch;
   logic      [    TIME_W-1:0]              regfile_commit_time;
   logic      [    N_ELEM-1:0]              regfile_commit_mask;
+  logic      [     N_AUX-1:0]              regfile_commit_aux_changed;
   dln_code_e                               commit_regfile_code;
   dln_code_e                               commit_regfile_cancel_code;
   logic                                    commit_regfile_sync_cancel;
@@ -189,6 +192,7 @@ module dln_wbank
       .regfile_commit_epoch          (regfile_commit_epoch),
       .regfile_commit_time           (regfile_commit_time),
       .regfile_commit_mask           (regfile_commit_mask),
+      .regfile_commit_aux_changed    (regfile_commit_aux_changed),
       .commit_regfile_code           (commit_regfile_code),
       .commit_regfile_cancel_code    (commit_regfile_cancel_code),
       .commit_regfile_sync_cancel    (commit_regfile_sync_cancel),
@@ -214,7 +218,8 @@ module dln_wbank
   // Pending commits
   dln_commit_ctrl #(
       .N_ELEM(N_ELEM),
-      .N_USER(N_USER)
+      .N_USER(N_USER),
+      .N_AUX (N_AUX)
   ) u_commit (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
@@ -224,6 +229,7 @@ module dln_wbank
       .regfile_commit_epoch      (regfile_commit_epoch),
       .regfile_commit_time       (regfile_commit_time),
       .regfile_commit_mask       (regfile_commit_mask),
+      .regfile_commit_aux_changed(regfile_commit_aux_changed),
       .commit_regfile_code       (commit_regfile_code),
       .commit_regfile_cancel_code(commit_regfile_cancel_code),
       .commit_regfile_sync_cancel(commit_regfile_sync_cancel),
@@ -235,7 +241,9 @@ module dln_wbank
       .commit_accept             (commit_accept),
       .commit_pend               (commit_pend),
       .commit_epoch              (commit_epoch),
-      .commit_mask_next          (commit_mask_next)
+      .commit_mask_next          (commit_mask_next),
+      .commit_aux_changed        (wbank_comb_aux_changed),
+      .commit_change             (wbank_snap_change)
   );
 
   assign wbank_comb_pend         = commit_pend[N_USER:0];

@@ -25,6 +25,7 @@ package dln_wbank_pkg;
   localparam logic [11:0] REG_EPOCH_OTHER = 12'h044;
   localparam logic [11:0] REG_MASK_SHADOW = 12'h048;
   localparam logic [11:0] REG_MASK_ACTIVE = 12'h04C;
+  localparam logic [11:0] REG_AUX_CHANGED = 12'h05C;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h050;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h054;
   localparam logic [11:0] REG_DELTA = 12'h0A0;

@@ -28,6 +28,7 @@ class ctl_regs extends ctl_base;
     expect_reg(REG_EPOCH_OTHER, 0, {"EPOCH_OTHER ", when});
     expect_reg(REG_MASK_SHADOW, 0, {"MASK_SHADOW ", when});
     expect_reg(REG_MASK_ACTIVE, 0, {"MASK_ACTIVE ", when});
+    expect_reg(REG_AUX_CHANGED, 32'((1 << env.n_aux) - 1), {"AUX_CHANGED ", when});
     expect_reg(REG_IRQ_STATUS, 0, {"IRQ_STATUS ", when});
     expect_reg(REG_IRQ_ENABLE, 0, {"IRQ_ENABLE ", when});
     for (int b = 0; b < env.n_user; b++) begin
@@ -48,7 +49,7 @@ class ctl_regs extends ctl_base;
 
   // Addresses outside this build's map: zero and PSLVERR, writes change nothing
   task check_unmapped();
-    bit [11:0] holes[$] = '{12'h058, 12'h05C, 12'h07C, 12'h0FC, 12'h13C, 12'h1FC, 12'hFFC, 12'h800};
+    bit [11:0] holes[$] = '{12'h058, 12'h07C, 12'h0FC, 12'h13C, 12'h1FC, 12'hFFC, 12'h800};
     bit [31:0] value;
     bit slverr;
     dln_report::note("ctl_regs: addresses outside the map");
@@ -101,6 +102,8 @@ class ctl_regs extends ctl_base;
     check_rw(REG_COMMIT_TIME_HI, 32'h0123_4567, 32'h0123_4567, 0, "COMMIT_TIME_HI");
     check_rw(REG_MASK_SHADOW, 32'hA5A5_A5A5 & elem_bits, 32'hA5A5_A5A5 & elem_bits, 0,
              "MASK_SHADOW");
+    check_rw(REG_AUX_CHANGED, 32'hFFFF_FF5A, 32'h5A & ((32'd1 << env.n_aux) - 1),
+             (32'd1 << env.n_aux) - 1, "AUX_CHANGED");
     check_rw(REG_IRQ_ENABLE, 32'h3FF, 32'h3FF, 0, "IRQ_ENABLE");
     for (int b = 0; b < env.n_user; b++) begin
       adapt = 32'h1 | (32'(b + 6) << 4) | (32'(b + 1) << 8) | (32'(8'h5A >> b) & ((32'd1 << env.n_aux) - 1)) << 16;

@@ -16,7 +16,7 @@ module dln_comb_chk
     input logic      [N_BEAM-1:0]              comb_wbank_sat,
     input dln_side_t                           comb_canc_side,
     input logic      [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch,
-    input logic                                comb_snap_aux_switch
+    input logic      [ N_AUX-1:0]              comb_snap_aux_changed
 );
 
   // Apply a commit only as its frame starts
@@ -52,8 +52,8 @@ module dln_comb_chk
 
   // Mark an auxiliary switch on the first slot of its frame
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    comb_snap_aux_switch |-> (comb_canc_side.slot == '0))
-  else $error("comb: auxiliary switch pulse outside slot 0");
+    (comb_snap_aux_changed != '0) |-> (comb_canc_side.slot == '0))
+  else $error("comb: auxiliary change mask outside slot 0");
 
   // Report saturation only for valid frames
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -39,6 +39,7 @@ module tb_comb_env
     dln_cpx_t [N_BEAM-1:0][N_LANE-1:0] beam;
     logic [N_BEAM-1:0][N_LANE-1:0]     clip;
     logic                              aux_switch;
+    logic [N_AUX-1:0]                  aux_changed;
   } expect_t;
 
   // Device under test
@@ -50,6 +51,7 @@ module tb_comb_env
   logic      [  N_USER:0]                          comb_wbank_bank;
   dln_wgt_t  [N_BEAM-1:0][ N_LANE-1:0][N_ELEM-1:0] wbank_comb_weight;
   dln_pend_t [  N_USER:0]                          wbank_comb_pend;
+  logic      [ N_AUX-1:0]                          wbank_comb_aux_changed;
   logic      [  N_USER:0]                          comb_wbank_applied;
   logic      [N_BEAM-1:0]                          comb_wbank_sat;
   dln_cpx_t  [N_USER-1:0][ N_LANE-1:0]             comb_canc_main;
@@ -57,30 +59,31 @@ module tb_comb_env
   logic      [N_BEAM-1:0][ N_LANE-1:0]             comb_canc_sat;
   dln_side_t                                       comb_canc_side;
   logic      [N_USER-1:0][EPOCH_W-1:0]             comb_canc_epoch;
-  logic                                            comb_snap_aux_switch;
+  logic      [ N_AUX-1:0]                          comb_snap_aux_changed;
 
   dln_comb #(
       .N_ELEM(N_ELEM),
       .N_USER(N_USER),
       .N_AUX (N_AUX)
   ) u_dut (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .afb_comb_data       (afb_comb_data),
-      .afb_comb_side       (afb_comb_side),
-      .comb_wbank_rd_en    (comb_wbank_rd_en),
-      .comb_wbank_rd_slot  (comb_wbank_rd_slot),
-      .comb_wbank_bank     (comb_wbank_bank),
-      .wbank_comb_weight   (wbank_comb_weight),
-      .wbank_comb_pend     (wbank_comb_pend),
-      .comb_wbank_applied  (comb_wbank_applied),
-      .comb_wbank_sat      (comb_wbank_sat),
-      .comb_canc_main      (comb_canc_main),
-      .comb_canc_aux       (comb_canc_aux),
-      .comb_canc_sat       (comb_canc_sat),
-      .comb_canc_side      (comb_canc_side),
-      .comb_canc_epoch     (comb_canc_epoch),
-      .comb_snap_aux_switch(comb_snap_aux_switch)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .afb_comb_data         (afb_comb_data),
+      .afb_comb_side         (afb_comb_side),
+      .comb_wbank_rd_en      (comb_wbank_rd_en),
+      .comb_wbank_rd_slot    (comb_wbank_rd_slot),
+      .comb_wbank_bank       (comb_wbank_bank),
+      .wbank_comb_weight     (wbank_comb_weight),
+      .wbank_comb_pend       (wbank_comb_pend),
+      .wbank_comb_aux_changed(wbank_comb_aux_changed),
+      .comb_wbank_applied    (comb_wbank_applied),
+      .comb_wbank_sat        (comb_wbank_sat),
+      .comb_canc_main        (comb_canc_main),
+      .comb_canc_aux         (comb_canc_aux),
+      .comb_canc_sat         (comb_canc_sat),
+      .comb_canc_side        (comb_canc_side),
+      .comb_canc_epoch       (comb_canc_epoch),
+      .comb_snap_aux_changed (comb_snap_aux_changed)
   );
 
   // Weight tables as the loader leaves them: beam, bank, slot, lane, element
@@ -104,6 +107,7 @@ module tb_comb_env
   int unsigned plain_count;
   int unsigned compare_count;
   int unsigned aux_switch_count;
+  int unsigned aux_partial_count;
 
   // Stimulus state shared with the scenario
   logic [GEN_W-1:0] gen;
@@ -246,9 +250,10 @@ module tb_comb_env
       end
     end
 
-    ex.side       = afb_comb_side;
-    ex.epoch      = ref_epoch;
-    ex.aux_switch = hit[AUX_SET];
+    ex.side        = afb_comb_side;
+    ex.epoch       = ref_epoch;
+    ex.aux_switch  = hit[AUX_SET];
+    ex.aux_changed = hit[AUX_SET] ? wbank_comb_aux_changed : '0;
     for (int unsigned b = 0; b < N_BEAM; b++) begin
       target = (b < N_USER) ? b : AUX_SET;
       for (int unsigned l = 0; l < N_LANE; l++) begin
@@ -292,17 +297,20 @@ module tb_comb_env
     if (comb_canc_epoch != ex.epoch) begin
       fail($sformatf("epochs %h, expected %h (tag %h)", comb_canc_epoch, ex.epoch, ex.side.tag));
     end
-    if (comb_snap_aux_switch !== ex.aux_switch) begin
+    if (comb_snap_aux_changed !== ex.aux_changed) begin
       fail($sformatf(
-           "auxiliary switch pulse %b, expected %b (tag %h slot %0d)",
-           comb_snap_aux_switch,
-           ex.aux_switch,
+           "auxiliary change mask %b, expected %b (tag %h slot %0d)",
+           comb_snap_aux_changed,
+           ex.aux_changed,
            ex.side.tag,
            ex.side.slot
            ));
     end
     if (ex.aux_switch) begin
       aux_switch_count++;
+      if (ex.aux_changed != '1) begin
+        aux_partial_count++;
+      end
     end
     for (int unsigned b = 0; b < N_BEAM; b++) begin
       for (int unsigned l = 0; l < N_LANE; l++) begin
@@ -439,6 +447,16 @@ module tb_comb_env
                         input logic [EPOCH_W-1:0] epoch_user, input logic [EPOCH_W-1:0] epoch_aux);
     logic [N_TARGET-1:0] open;
     int unsigned start_count[N_TARGET];
+    // Give an auxiliary commit a change mask: all, none or a random subset
+    if (targets[AUX_SET]) begin
+      case ($urandom_range(
+          3
+      ))
+        0: wbank_comb_aux_changed = '1;
+        1: wbank_comb_aux_changed = '0;
+        default: wbank_comb_aux_changed = N_AUX'($urandom());
+      endcase
+    end
     for (int unsigned i = 0; i < N_TARGET; i++) begin
       start_count[i] = applied_count[i];
       if (targets[i]) begin
@@ -489,24 +507,26 @@ module tb_comb_env
     logic [N_TARGET-1:0] targets;
     bit verbose;
 
-    done_o           = 1'b0;
-    errors           = 0;
-    cycle            = 0;
-    latency_known    = 1'b0;
-    mark_sent        = 1'b0;
-    clip_count       = 0;
-    plain_count      = 0;
-    compare_count    = 0;
-    aux_switch_count = 0;
-    ref_bank         = '0;
-    ref_epoch        = '0;
-    wbank_comb_pend  = '0;
-    gen              = '0;
-    frame_valid      = 1'b0;
-    resync_req       = 1'b0;
-    data_mode        = 0;
-    next_tag         = MARK_TAG;
-    afb_comb_data    = '0;
+    done_o                 = 1'b0;
+    errors                 = 0;
+    cycle                  = 0;
+    latency_known          = 1'b0;
+    mark_sent              = 1'b0;
+    clip_count             = 0;
+    plain_count            = 0;
+    compare_count          = 0;
+    aux_switch_count       = 0;
+    aux_partial_count      = 0;
+    wbank_comb_aux_changed = '1;
+    ref_bank               = '0;
+    ref_epoch              = '0;
+    wbank_comb_pend        = '0;
+    gen                    = '0;
+    frame_valid            = 1'b0;
+    resync_req             = 1'b0;
+    data_mode              = 0;
+    next_tag               = MARK_TAG;
+    afb_comb_data          = '0;
     for (int unsigned i = 0; i < N_TARGET; i++) begin
       apply_open[i]    = 1'b0;
       applied_count[i] = 0;
@@ -612,7 +632,7 @@ module tb_comb_env
     rst_n = 1'b0;
     wait_cycles(3);
     if (comb_wbank_bank != '0 || comb_canc_epoch != '0 || comb_wbank_applied != '0 ||
-        comb_snap_aux_switch !== 1'b0) begin
+        comb_snap_aux_changed !== '0) begin
       fail("bank, epoch, applied or auxiliary switch not cleared by reset");
     end
     ref_bank      = '0;
@@ -646,9 +666,13 @@ module tb_comb_env
     if (aux_switch_count < 10) begin
       fail($sformatf("only %0d auxiliary switches seen at the outputs", aux_switch_count));
     end
+    if (aux_partial_count == 0) begin
+      fail("no auxiliary switch with a partial change mask");
+    end
     $display("[%s] %0d cycles compared, %0d clipped and %0d unclipped samples, %0d errors", NAME,
              compare_count, clip_count, plain_count, errors);
-    $display("[%s] %0d auxiliary switch pulses checked", NAME, aux_switch_count);
+    $display("[%s] %0d auxiliary switches checked, %0d with a partial change mask", NAME,
+             aux_switch_count, aux_partial_count);
     errors_o = errors;
     done_o   = 1'b1;
   end

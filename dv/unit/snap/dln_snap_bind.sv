@@ -9,6 +9,7 @@ bind dln_snap dln_snap_chk #(
     .rst_ni                (rst_ni),
     .snap_qrd_issue        (snap_qrd_issue),
     .snap_qrd_reset        (snap_qrd_reset),
+    .snap_top_keep         (snap_top_keep),
     .snap_wbank_skip       (snap_wbank_skip),
     .wbank_snap_aux_sel    (wbank_snap_aux_sel),
     .capture_frame_start_p0(capture_frame_start_p0),
@@ -23,5 +24,8 @@ bind dln_snap dln_snap_chk #(
     .filled_set            (filled_set),
     .restart_state         (restart_q),
     .issue_first_p0        (issue_first_p0),
-    .issue_hold_p0         (issue_hold_p0)
+    .issue_hold_p0         (issue_hold_p0),
+    .change_run_q          (change_run_q),
+    .settle_frame_p0       (settle_frame_p0),
+    .change_restart_p0     (change_restart_p0)
 );

@@ -15,6 +15,7 @@ module dln_snap_chk
 
     input dln_qrd_issue_t                         snap_qrd_issue,
     input logic           [N_USER-1:0]            snap_qrd_reset,
+    input logic           [N_USER-1:0]            snap_top_keep,
     input logic           [N_USER-1:0]            snap_wbank_skip,
     input logic           [N_USER-1:0][N_AUX-1:0] wbank_snap_aux_sel,
 
@@ -30,7 +31,10 @@ module dln_snap_chk
     input logic [    N_PROB-1:0]             filled_set,
     input logic [    N_USER-1:0][       1:0] restart_state,
     input logic                              issue_first_p0,
-    input logic                              issue_hold_p0
+    input logic                              issue_hold_p0,
+    input logic                              change_run_q,
+    input logic                              settle_frame_p0,
+    input logic                              change_restart_p0
 );
 
   localparam int unsigned ROUND = QRD_N_PASS * QRD_N_SLOT;
@@ -109,6 +113,18 @@ module dln_snap_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(snap_qrd_reset))
   else $error("snap: two restart pulses in one cycle");
+
+  // Keep the canceller weights only at a restart
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (snap_top_keep & ~snap_qrd_reset) == '0)
+  else $error("snap: keep flag without a restart");
+
+  // Settling frames and restart frames belong to an open run, and are never the same frame
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    settle_frame_p0 || change_restart_p0 |-> change_run_q && capture_frame_start_p0)
+  else $error("snap: settling or restart frame outside a calibration or mask run");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(settle_frame_p0 && change_restart_p0))
+  else $error("snap: frame both settling and restarting");
 
   // Held issues leave as skips
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -30,6 +30,7 @@ module tb_snap_env
 
   typedef struct {
     bit                                valid;
+    bit                                settle;
     dln_cpx_t [N_USER-1:0][N_LANE-1:0] main;
     dln_cpx_t [N_AUX-1:0][N_LANE-1:0]  aux;
     logic [N_BEAM-1:0][N_LANE-1:0]     sat;
@@ -38,7 +39,17 @@ module tb_snap_env
   typedef struct {
     longint at;
     int     clean_round;
+    bit     zero;
   } event_t;
+
+  // Calibration and mask run as the specification describes it
+  typedef struct {
+    bit                active;
+    bit                started;
+    logic [GEN_W-1:0]  gen;
+    logic [TIME_W-1:0] first;
+    logic [TIME_W-1:0] restart;
+  } run_t;
 
   // Device under test
   logic                                     rst_n;
@@ -46,12 +57,14 @@ module tb_snap_env
   dln_cpx_t       [ N_AUX-1:0][ N_LANE-1:0] comb_canc_aux;
   logic           [N_BEAM-1:0][ N_LANE-1:0] comb_canc_sat;
   dln_side_t                                comb_canc_side;
-  logic                                     comb_snap_aux_switch;
+  logic           [ N_AUX-1:0]              comb_snap_aux_changed;
+  dln_change_t                              wbank_snap_change;
   logic           [N_USER-1:0][SHIFT_W-1:0] wbank_snap_input_shift;
   logic           [N_USER-1:0][  N_AUX-1:0] wbank_snap_aux_sel;
   logic           [N_USER-1:0]              wbank_snap_reset;
   dln_qrd_issue_t                           snap_qrd_issue;
   logic           [N_USER-1:0]              snap_qrd_reset;
+  logic           [N_USER-1:0]              snap_top_keep;
   logic           [N_USER-1:0]              snap_wbank_skip;
 
   dln_snap #(
@@ -64,12 +77,14 @@ module tb_snap_env
       .comb_canc_aux         (comb_canc_aux),
       .comb_canc_sat         (comb_canc_sat),
       .comb_canc_side        (comb_canc_side),
-      .comb_snap_aux_switch  (comb_snap_aux_switch),
+      .comb_snap_aux_changed (comb_snap_aux_changed),
       .wbank_snap_input_shift(wbank_snap_input_shift),
       .wbank_snap_aux_sel    (wbank_snap_aux_sel),
       .wbank_snap_reset      (wbank_snap_reset),
+      .wbank_snap_change     (wbank_snap_change),
       .snap_qrd_issue        (snap_qrd_issue),
       .snap_qrd_reset        (snap_qrd_reset),
+      .snap_top_keep         (snap_top_keep),
       .snap_wbank_skip       (snap_wbank_skip)
   );
 
@@ -91,6 +106,16 @@ module tb_snap_env
   int frame_len;
   bit frame_valid;
   int trunc_left;
+  logic [TIME_W-1:0] frame_tag;
+  logic [GEN_W-1:0] frame_gen;
+  bit frame_settle;
+  bit change_restart_now;
+  bit release_pending;
+  logic [TIME_W-1:0] release_tag;
+  run_t run;
+  bit change_pending;
+  logic [TIME_W-1:0] change_time;
+  logic [GEN_W-1:0] change_gen;
 
   // Scenario knobs
   int unsigned sat_rate;
@@ -119,6 +144,7 @@ module tb_snap_env
   logic [N_USER-1:0][SHIFT_W-1:0] shift_prev;
   logic [N_USER-1:0][N_AUX-1:0] sel_prev;
   logic [N_USER-1:0] reset_prev;
+  logic [N_USER-1:0] keep_prev;
 
   // Results
   int unsigned errors;
@@ -134,6 +160,16 @@ module tb_snap_env
   int unsigned sat_skips;
   int unsigned invalid_skips;
   int unsigned unselected_sat;
+  int unsigned settle_frames;
+  int unsigned settle_skips;
+  int unsigned changes;
+  int unsigned change_extends;
+  int unsigned change_drops;
+  int unsigned foreign_hits;
+  int unsigned change_restarts;
+  int unsigned keep_restarts;
+  int unsigned zero_restarts;
+  int unsigned partial_switches;
   int unsigned frame_hist[FRAMES];
   int chosen[N_PROB][int];
   real tone_mag[N_PROB][$];
@@ -242,6 +278,11 @@ module tb_snap_env
     cur_frame = FRAMES - 1;
     trunc_left = 0;
     reset_prev = '0;
+    keep_prev = '0;
+    run = '{default: '0};
+    change_pending = 1'b0;
+    release_pending = 1'b0;
+    frame_settle = 1'b0;
   endfunction
 
   // Compare the outputs of cycle t with the rules
@@ -258,6 +299,9 @@ module tb_snap_env
     bit restart;
     bit counted_skip;
     bit [N_USER-1:0] restart_expect;
+    bit [N_USER-1:0] keep_expect;
+    bit settle_all;
+    bit settle_any;
     int last;
     int match_count;
     int match_frame;
@@ -267,7 +311,10 @@ module tb_snap_env
     logic [N_AUX-1:0] sel;
 
     restart_expect = '0;
+    keep_expect    = '0;
     counted_skip   = 1'b0;
+    settle_all     = 1'b1;
+    settle_any     = 1'b0;
 
     // Schedule
     if (t < FIRST_ISSUE) begin
@@ -327,8 +374,18 @@ module tb_snap_env
         restart = 1'b1;
         hold = 1'b0;
         restart_expect[beam] = 1'b1;
+        keep_expect[beam] = 1'b1;
         for (int i = 0; i <= last; i++) begin
-          void'(pending[beam].pop_front());
+          event_t done_event;
+          done_event = pending[beam].pop_front();
+          if (done_event.zero) begin
+            keep_expect[beam] = 1'b0;
+          end
+        end
+        if (keep_expect[beam]) begin
+          keep_restarts++;
+        end else begin
+          zero_restarts++;
         end
       end
 
@@ -373,11 +430,13 @@ module tb_snap_env
           if (!same) begin
             continue;
           end
-          bad = !s.valid || s.sat[beam][lane];
+          bad = !s.valid || s.settle || s.sat[beam][lane];
           for (int a = 0; a < N_AUX; a++) begin
             bad |= sel[a] && s.sat[N_USER+a][lane];
           end
           match_count++;
+          settle_all &= s.settle;
+          settle_any |= s.settle;
           match_frame = f;
           match_clean |= !bad;
           match_bad |= bad;
@@ -428,7 +487,9 @@ module tb_snap_env
           if (match_count == 1) begin
             sample_t s;
             s = samples[sample_key(round, match_frame, slot_index)];
-            if (!s.valid) begin
+            if (s.settle) begin
+              settle_skips++;
+            end else if (!s.valid) begin
               invalid_skips++;
             end else begin
               sat_skips++;
@@ -440,31 +501,38 @@ module tb_snap_env
       if (snap_qrd_issue.skip) begin
         skipped++;
       end
-      counted_skip = snap_qrd_issue.skip && !hold;
+      counted_skip = snap_qrd_issue.skip && !hold && !(match_count > 0 && settle_all);
       if (restart) begin
         restarts++;
       end
     end
 
-    // Restart pulse one cycle before the beam's first issue, skip count with every skip that
-    // is not a hold
+    // Restart pulse one cycle before the beam's first issue, with the keep flag when no request
+    // it serves zeroes the canceller. Skip count with every skip that is not a hold or a
+    // settling snapshot; a snapshot that matches settling and other frames is not judged.
     for (int u = 0; u < N_USER; u++) begin
       if (reset_prev[u] != restart_expect[u]) begin
         fail($sformatf(
              "beam %0d restart pulse %0d, expected %0d", u, reset_prev[u], restart_expect[u]));
       end
-      if (snap_wbank_skip[u] != (counted_skip && int'(snap_qrd_issue.problem) / N_SUB == u)) begin
+      if (keep_prev[u] != keep_expect[u]) begin
+        fail($sformatf("beam %0d keep flag %0d, expected %0d", u, keep_prev[u], keep_expect[u]));
+      end
+      if (!(settle_any && !settle_all) &&
+          snap_wbank_skip[u] != (counted_skip && int'(snap_qrd_issue.problem) / N_SUB == u)) begin
         fail($sformatf("beam %0d skip count pulse wrong", u));
       end
     end
     reset_prev = snap_qrd_reset;
+    keep_prev  = snap_top_keep;
   endfunction
 
   // Log a reset request of a beam in this cycle
-  function automatic void add_event(input int beam);
+  function automatic void add_event(input int beam, input bit zero);
     event_t request;
     request.at = t;
     request.clean_round = -1;
+    request.zero = zero;
     pending[beam].push_back(request);
     events++;
   endfunction
@@ -479,12 +547,69 @@ module tb_snap_env
       slot = $urandom_range(0, N_SLOT - 1);
       frame_len = N_SLOT;
       frame_valid = ($urandom_range(0, 3) != 0);
+      frame_tag = {$urandom, $urandom} & 64'h3FFF_FFFF_FFFF_FFF0;
+      frame_gen = GEN_W'($urandom);
     end else if (slot >= frame_len - 1) begin
       slot = 0;
     end else begin
       slot++;
     end
     frame_start = (slot == 0);
+
+    // Frame tags count up by one frame, and a release starts a new generation
+    if (frame_start && t != 0) begin
+      if (release_pending) begin
+        frame_tag = release_tag;
+        frame_gen = frame_gen + 1'b1;
+        release_pending = 1'b0;
+      end else begin
+        frame_tag = frame_tag + TIME_W'(HOP);
+      end
+    end
+
+    // Take a calibration or mask switch, two frames or more before its frame. A switch of the
+    // run's generation moves the restart, any other opens a new run.
+    wbank_snap_change = '0;
+    if (change_pending && !frame_start) begin
+      wbank_snap_change = '{valid: 1'b1, gen: change_gen, time_at: change_time};
+      change_pending = 1'b0;
+      changes++;
+      if (run.active && run.gen == change_gen) begin
+        run.restart = change_time + TIME_W'(HOP * 15);
+        change_extends++;
+      end else begin
+        run = '{
+            active: 1'b1,
+            started: 1'b0,
+            gen: change_gen,
+            first: change_time,
+            restart: change_time + TIME_W'(HOP * 15)
+        };
+      end
+    end
+
+    // Judge the frame against the run
+    change_restart_now = 1'b0;
+    if (frame_start) begin
+      frame_settle = 1'b0;
+      if (run.active && frame_gen == run.gen && frame_tag == run.restart) begin
+        run.active = 1'b0;
+        change_restarts++;
+        change_restart_now = 1'b1;
+      end else if (run.active && frame_gen == run.gen && (run.started || frame_tag == run.first))
+      begin
+        run.started  = 1'b1;
+        frame_settle = 1'b1;
+        settle_frames++;
+      end else if (run.active && run.started && frame_gen != run.gen) begin
+        run.active = 1'b0;
+        change_drops++;
+      end
+      if (run.active && frame_gen != run.gen && (frame_tag == run.restart ||
+                                                 frame_tag == run.first)) begin
+        foreign_hits++;
+      end
+    end
 
     if (frame_start) begin
       if (trunc_left > 0) begin
@@ -543,7 +668,8 @@ module tb_snap_env
     end
 
     // Samples
-    s.valid = frame_valid;
+    s.valid  = frame_valid;
+    s.settle = frame_settle;
     for (int u = 0; u < N_USER; u++) begin
       for (int l = 0; l < N_LANE; l++) begin
         s.main[u][l] = (tone_on && u == 0 && started) ? tone_cpx(cur_round, cur_frame, l, slot) :
@@ -564,8 +690,8 @@ module tb_snap_env
     comb_canc_aux = s.aux;
     comb_canc_sat = s.sat;
     comb_canc_side.valid = frame_valid;
-    comb_canc_side.gen = '0;
-    comb_canc_side.tag = TIME_W'(t);
+    comb_canc_side.gen = frame_gen;
+    comb_canc_side.tag = frame_tag;
     comb_canc_side.slot = SLOT_W'(slot);
     if (started) begin
       samples[sample_key(cur_round, cur_frame, slot)] = s;
@@ -619,24 +745,41 @@ module tb_snap_env
       wbank_snap_reset[0] = 1'b1;
     end
 
-    // Auxiliary switches arrive with slot 0 of the frame that uses the new set
-    comb_snap_aux_switch = 1'b0;
+    // Auxiliary switches arrive with slot 0 of the frame that uses the new set, with a change
+    // mask that is all ones, empty or random
+    comb_snap_aux_changed = '0;
     if (frame_start) begin
       if (switch_next_round && cur_frame == 0) begin
-        comb_snap_aux_switch = 1'b1;
+        comb_snap_aux_changed = '1;
         switch_next_round = 1'b0;
+        switches++;
       end else if (switch_period != 0 && $urandom_range(0, switch_period - 1) == 0) begin
-        comb_snap_aux_switch = 1'b1;
+        case ($urandom_range(
+            0, 3
+        ))
+          0: comb_snap_aux_changed = '1;
+          1: comb_snap_aux_changed = N_AUX'(1) << $urandom_range(0, N_AUX - 1);
+          default: comb_snap_aux_changed = N_AUX'($urandom);
+        endcase
+        if (comb_snap_aux_changed == '0) begin
+          comb_snap_aux_changed[0] = 1'b1;
+        end
+        switches++;
+        if (comb_snap_aux_changed != '1) begin
+          partial_switches++;
+        end
       end
     end
 
+    // Every reset request and every switch that changes a selected auxiliary beam restarts and
+    // zeroes. The restart frame of a calibration or mask run restarts every beam that selects
+    // any auxiliary beam, without zeroing.
     for (int u = 0; u < N_USER; u++) begin
-      if (wbank_snap_reset[u] || (comb_snap_aux_switch && wbank_snap_aux_sel[u] != '0)) begin
-        add_event(u);
+      if (wbank_snap_reset[u] || ((comb_snap_aux_changed & wbank_snap_aux_sel[u]) != '0)) begin
+        add_event(u, 1'b1);
+      end else if (change_restart_now && wbank_snap_aux_sel[u] != '0) begin
+        add_event(u, 1'b0);
       end
-    end
-    if (comb_snap_aux_switch) begin
-      switches++;
     end
 
     // The first frame starting at or after a request fixes its clean round
@@ -709,6 +852,42 @@ module tb_snap_env
     end
     if (round_start[cur_round] % ROUND != phase) begin
       fail($sformatf("phase %0d not reached (%0d)", phase, round_start[cur_round] % ROUND));
+    end
+  endtask
+
+  // Step to the third slot of a full frame, so that a switch lands well inside a frame
+  task automatic to_mid_frame();
+    step();
+    while (slot != 2 || frame_len != N_SLOT) begin
+      step();
+    end
+  endtask
+
+  // Report a calibration or mask switch at the frame the given number of frames ahead
+  task automatic change_ahead(input int unsigned frames, output logic [TIME_W-1:0] time_at);
+    to_mid_frame();
+    time_at = frame_tag + TIME_W'(HOP * frames);
+    change_time = time_at;
+    change_gen = frame_gen;
+    change_pending = 1'b1;
+    step();
+  endtask
+
+  // Step until a frame of the current generation with at least the given tag starts
+  task automatic to_frame(input logic [TIME_W-1:0] tag);
+    step();
+    while (slot != 0 || frame_tag < tag) begin
+      step();
+    end
+  endtask
+
+  // Start a new generation at the next frame start, with the given first tag
+  task automatic release_with(input logic [TIME_W-1:0] tag);
+    release_tag = tag;
+    release_pending = 1'b1;
+    step();
+    while (release_pending) begin
+      step();
     end
   endtask
 
@@ -838,7 +1017,10 @@ module tb_snap_env
     comb_canc_aux = '0;
     comb_canc_sat = '0;
     comb_canc_side = '0;
-    comb_snap_aux_switch = 1'b0;
+    comb_snap_aux_changed = '0;
+    wbank_snap_change = '0;
+    frame_tag = '0;
+    frame_gen = '0;
     wbank_snap_reset = '0;
     config_period = 2000;
     full_select = 1'b0;
@@ -928,6 +1110,62 @@ module tb_snap_env
     config_period = 2000;
     report("restart collisions");
 
+    $display("[%s] calibration and mask restarts", NAME);
+    allow_empty_select = 1'b1;
+    config_period = 900;
+    set_knobs(2, 1, 0, 0, 4);
+    for (int i = 0; i < 8; i++) begin
+      logic [TIME_W-1:0] time_at;
+      change_ahead(2 + $urandom_range(0, 12), time_at);
+      run_cycles($urandom_range(ROUND, 4 * ROUND));
+    end
+    report("calibration and mask restarts");
+
+    $display("[%s] second switch before the restart frame of the first", NAME);
+    for (int i = 0; i < 6; i++) begin
+      logic [TIME_W-1:0] first_at;
+      logic [TIME_W-1:0] second_at;
+      change_ahead(3 + $urandom_range(0, 4), first_at);
+      if (i % 2 == 1) begin
+        to_frame(first_at + TIME_W'(HOP * $urandom_range(0, 10)));
+      end
+      change_ahead(2 + $urandom_range(0, 6), second_at);
+      run_cycles(4 * ROUND);
+    end
+    report("extended runs");
+
+    $display("[%s] switches among resets and auxiliary switches", NAME);
+    set_knobs(2, 1, 6000, 120, 4);
+    for (int i = 0; i < 10; i++) begin
+      logic [TIME_W-1:0] time_at;
+      change_ahead(2 + $urandom_range(0, 20), time_at);
+      run_cycles($urandom_range(ROUND / 2, 3 * ROUND));
+    end
+    set_knobs(2, 1, 0, 0, 4);
+    run_rounds(4);
+    report("mixed restarts");
+
+    $display("[%s] re-sync while frames settle, new tags through the restart frame", NAME);
+    for (int i = 0; i < 4; i++) begin
+      logic [TIME_W-1:0] time_at;
+      change_ahead(3, time_at);
+      to_frame(time_at + TIME_W'(HOP * (2 + 3 * i)));
+      release_with(time_at + TIME_W'(HOP * (13 - 3 * i)));
+      run_rounds(4);
+    end
+    report("re-sync in a run");
+
+    $display("[%s] re-sync before the switch frame, new tags through both frames", NAME);
+    for (int i = 0; i < 2; i++) begin
+      logic [TIME_W-1:0] time_at;
+      change_ahead(6, time_at);
+      release_with(time_at - TIME_W'(HOP * 4));
+      run_rounds(4);
+    end
+    config_period = 2000;
+    allow_empty_select = 1'b0;
+    report("re-sync before a run");
+
     $display("[%s] phase sweep between capture and issue rounds", NAME);
     phases = {0, 1, 2, 120, 122, 123, 124, 127, 128, 500, 896, 900, 1000, 1023};
     for (int u = 0; u < N_USER; u++) begin
@@ -979,6 +1217,18 @@ module tb_snap_env
     if (sat_skips == 0 || invalid_skips == 0 || unselected_sat == 0 || restarts < 4 * N_USER ||
         held == 0) begin
       fail("a skip or restart case was never exercised");
+    end
+    $display(
+        "[%s] %0d switch reports, %0d extended, %0d restart frames, %0d runs ended by a re-sync",
+        NAME, changes, change_extends, change_restarts, change_drops);
+    $display(
+        "[%s] %0d settling frames, %0d settling skips, %0d foreign-generation tag hits, %0d keeping and %0d zeroing restarts, %0d partial switches",
+        NAME, settle_frames, settle_skips, foreign_hits, keep_restarts, zero_restarts,
+        partial_switches);
+    if (change_restarts < 20 || change_extends < 6 || change_drops < 4 || foreign_hits < 6 ||
+        settle_skips == 0 || keep_restarts < 4 * N_USER || zero_restarts < 4 * N_USER ||
+        partial_switches == 0) begin
+      fail("a calibration, mask or change mask case was never exercised");
     end
     $display("[%s] done, %0d errors", NAME, errors);
     done_o = 1'b1;

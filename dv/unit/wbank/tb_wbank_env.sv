@@ -43,6 +43,8 @@ module tb_wbank_env
   logic          [      N_USER:0]                               rd_bank;
   dln_wgt_t      [    N_BEAM-1:0][      N_LANE-1:0][N_ELEM-1:0] weight;
   dln_pend_t     [      N_USER:0]                               comb_pend;
+  logic          [     N_AUX-1:0]                               comb_aux_changed;
+  dln_change_t                                                  snap_change;
   logic          [    N_USER-1:0][       N_AUX-1:0]             aux_sel;
   logic          [    N_USER-1:0]                               bypass;
   logic          [    N_USER-1:0][             3:0]             input_shift;
@@ -177,6 +179,7 @@ module tb_wbank_env
       .comb_wbank_bank               (rd_bank),
       .wbank_comb_weight             (weight),
       .wbank_comb_pend               (comb_pend),
+      .wbank_comb_aux_changed        (comb_aux_changed),
       .comb_wbank_applied            (comb_applied_q),
       .comb_wbank_sat                (ev_comb_sat),
       .wbank_canc_aux_sel            (aux_sel),
@@ -185,6 +188,7 @@ module tb_wbank_env
       .wbank_snap_input_shift        (input_shift),
       .wbank_snap_aux_sel            (snap_aux_sel),
       .wbank_snap_reset              (adapt_reset),
+      .wbank_snap_change             (snap_change),
       .snap_wbank_skip               (ev_skip),
       .wbank_qrd_lambda_shift        (lambda_shift),
       .wbank_qrd_aux_sel             (qrd_aux_sel),
@@ -264,6 +268,8 @@ module tb_wbank_env
       .dut_pend_mask       (pend_mask),
       .dut_mask_next       (mask_next),
       .dut_comb_pend       (comb_pend),
+      .dut_aux_changed     (comb_aux_changed),
+      .dut_change          (snap_change),
       .dut_aux_sel         (aux_sel),
       .dut_bypass          (bypass),
       .dut_snap_input_shift(input_shift),
@@ -555,6 +561,7 @@ module tb_wbank_env
         REG_COMMIT_TIME_LO,
         REG_COMMIT_TIME_HI,
         REG_MASK_SHADOW,
+        REG_AUX_CHANGED,
         REG_IRQ_ENABLE,
         REG_DELTA,
         REG_R_FLOOR
@@ -587,6 +594,8 @@ module tb_wbank_env
     check(value == 32'h400, "DELTA reset");
     drv.read_reg(REG_R_FLOOR, value);
     check(value == 32'h800, "R_FLOOR reset");
+    drv.read_reg(REG_AUX_CHANGED, value);
+    check(value == 32'((1 << N_AUX) - 1), "AUX_CHANGED reset");
 
     // Random values into every read-write register
     repeat (3) begin
@@ -664,6 +673,7 @@ module tb_wbank_env
     for (int a = 0; a <= 12'h054; a += 4) begin
       drv.apb_read(12'(a), value, error);
     end
+    drv.apb_read(REG_AUX_CHANGED, value, error);
     for (int u = 0; u < N_USER; u++) drv.apb_read(REG_ADAPT_CTRL + 12'(4 * u), value, error);
     for (int b = 0; b < N_BEAM; b++) drv.apb_read(REG_COMB_SAT + 12'(4 * b), value, error);
     for (int u = 0; u < N_USER; u++) drv.apb_read(REG_CANC_SAT + 12'(4 * u), value, error);
@@ -1018,6 +1028,47 @@ module tb_wbank_env
     check(value == (second & 32'((64'd1 << N_ELEM) - 1)), "second mask");
   endtask
 
+  // AUX_CHANGED is copied into an auxiliary entry at acceptance, and calibration and mask
+  // switches are reported with their commit time
+  task automatic test_aux_changed_capture();
+    logic [63:0] t;
+    logic [31:0] first;
+    logic [31:0] second;
+    int unsigned pulses_before;
+    $display("[%s] auxiliary change mask capture and switch reports", NAME);
+    first  = 32'h0000_00A5 & 32'((1 << N_AUX) - 1);
+    second = 32'h0000_005A & 32'((1 << N_AUX) - 1);
+    drv.write_ok(REG_AUX_CHANGED, first);
+    t = ahead(400);
+    drv.commit_expect(BIT_AUX, t, 8'd42, CODE_OK, "auxiliary commit");
+    drv.write_ok(REG_AUX_CHANGED, second);
+    @(negedge clk);
+    check(comb_aux_changed == first[N_AUX-1:0], "change mask taken from the old register value");
+    wait_idle_commits();
+    @(negedge clk);
+    check(comb_aux_changed == '0, "change mask left over after the switch");
+    drv.commit_expect(BIT_AUX | 32'h1, ahead(300), 8'd43, CODE_OK, "second auxiliary commit");
+    @(negedge clk);
+    check(comb_aux_changed == second[N_AUX-1:0], "second change mask");
+    wait_idle_commits();
+    drv.write_ok(REG_AUX_CHANGED, 0);
+    drv.commit_expect(BIT_AUX, ahead(300), 8'd44, CODE_OK, "auxiliary commit changing nothing");
+    wait_idle_commits();
+    drv.write_ok(REG_AUX_CHANGED, '1);
+
+    // One entry with both, then calibration and mask one frame apart
+    pulses_before = u_model.cov_change_pulses;
+    t = ahead(300);
+    drv.commit_expect(BIT_CAL | BIT_MASK, t, 8'd45, CODE_OK, "calibration and mask together");
+    wait_idle_commits();
+    t = ahead(300);
+    drv.commit_expect(BIT_CAL, t, 8'd46, CODE_OK, "calibration");
+    drv.commit_expect(BIT_MASK, t + 16, 8'd47, CODE_OK, "mask one frame later");
+    wait_idle_commits();
+    check(u_model.cov_change_pulses == pulses_before + 3, $sformatf(
+          "%0d switch reports, expected 3", u_model.cov_change_pulses - pulses_before));
+  endtask
+
   // Sync pulses and releases while entries pend
   task automatic test_resync();
     logic        [63:0] t;
@@ -1262,8 +1313,10 @@ module tb_wbank_env
             drv.apb_write(REG_COMMIT, targets | ($urandom & 32'h00FF_0000), error);
           end else if (pick < 10) begin
             drv.apb_write(REG_CANCEL, targets, error);
-          end else if (pick < 12) begin
+          end else if (pick < 11) begin
             drv.apb_write(REG_MASK_SHADOW, $urandom, error);
+          end else if (pick < 12) begin
+            drv.apb_write(REG_AUX_CHANGED, $urandom, error);
           end else if (pick < 14) begin
             drv.apb_read(12'(4 * ($urandom % 24)), value, error);
           end else if (pick < 15) begin
@@ -1352,6 +1405,7 @@ module tb_wbank_env
     test_open_burst();
     test_cancel();
     test_mask_capture();
+    test_aux_changed_capture();
     test_commit_meets_apply();
     test_resync();
     test_release_race();
@@ -1376,6 +1430,7 @@ module tb_wbank_env
     check(u_model.cov_lead_short != 0, "no commit refused one sample short of the lead");
     check(u_model.sync_cancels != 0, "no sync cancel");
     check(u_model.adapt_resets >= N_USER, "too few adapt reset requests");
+    check(u_model.cov_aux_partial != 0, "no auxiliary commit with a partial change mask");
     $display("[%s] met in one cycle: commit and AW %0d, commit and sync %0d, commit and apply %0d",
              NAME, u_model.cov_commit_meets_aw, u_model.cov_commit_meets_sync,
              u_model.cov_commit_meets_apply);

@@ -72,16 +72,18 @@ module tb_wbank_model
     input logic          [  N_USER:0] comb_bank,
     input logic          [  N_USER:0] comb_applied,
 
-    input logic      [TIME_W-1:0]             dut_sync_time,
-    input logic      [N_ELEM-1:0]             dut_lane_en,
-    input logic      [      15:0]             dut_link_drop_cycles,
-    input dln_wgt_t  [       1:0][N_ELEM-1:0] dut_cal,
-    input dln_pend_t                          dut_pend_cal,
-    input dln_pend_t                          dut_pend_mask,
-    input logic      [N_ELEM-1:0]             dut_mask_next,
-    input dln_pend_t [  N_USER:0]             dut_comb_pend,
-    input logic      [N_USER-1:0][ N_AUX-1:0] dut_aux_sel,
-    input logic      [N_USER-1:0]             dut_bypass,
+    input logic        [TIME_W-1:0]             dut_sync_time,
+    input logic        [N_ELEM-1:0]             dut_lane_en,
+    input logic        [      15:0]             dut_link_drop_cycles,
+    input dln_wgt_t    [       1:0][N_ELEM-1:0] dut_cal,
+    input dln_pend_t                            dut_pend_cal,
+    input dln_pend_t                            dut_pend_mask,
+    input logic        [N_ELEM-1:0]             dut_mask_next,
+    input dln_pend_t   [  N_USER:0]             dut_comb_pend,
+    input logic        [ N_AUX-1:0]             dut_aux_changed,
+    input dln_change_t                          dut_change,
+    input logic        [N_USER-1:0][ N_AUX-1:0] dut_aux_sel,
+    input logic        [N_USER-1:0]             dut_bypass,
 
     input logic [N_USER-1:0][             3:0] dut_snap_input_shift,
     input logic [N_USER-1:0][       N_AUX-1:0] dut_snap_aux_sel,
@@ -108,6 +110,7 @@ module tb_wbank_model
     logic [7:0]        epoch;
     bit                reached;
     logic [N_ELEM-1:0] mask;
+    logic [N_AUX-1:0]  aux_changed;
   } entry_t;
 
   // Specification state
@@ -125,6 +128,8 @@ module tb_wbank_model
   logic            [           3:0] cancel_code;
   logic            [           3:0] sync_code;
   logic            [    N_ELEM-1:0] mask_shadow;
+  logic            [     N_AUX-1:0] aux_changed;
+  dln_change_t                      change_due;
   logic            [N_IRQ_BITS-1:0] irq_status;
   logic            [N_IRQ_BITS-1:0] irq_enable;
   logic            [          31:0] adapt                   [N_USER];
@@ -179,6 +184,8 @@ module tb_wbank_model
   int unsigned                      cov_read_meets_event;
   int unsigned                      cov_clear_meets_event;
   int unsigned                      adapt_resets;
+  int unsigned                      cov_change_pulses;
+  int unsigned                      cov_aux_partial;
   logic            [           3:0] last_commit_code;
   logic            [           3:0] last_cancel_code;
   logic            [          31:0] last_read;
@@ -207,6 +214,8 @@ module tb_wbank_model
     cancel_code    = '0;
     sync_code      = '0;
     mask_shadow    = '0;
+    aux_changed    = '1;
+    change_due     = '0;
     irq_status     = '0;
     irq_enable     = '0;
     adapt          = '{default: '0};
@@ -293,6 +302,7 @@ module tb_wbank_model
       12'h044: value = {8'd0, epoch[BIT_MASK], epoch[BIT_CAL], epoch[BIT_AUX]};
       12'h048: value = 32'(mask_shadow);
       12'h04C: value = 32'(mask_active);
+      12'h05C: value = 32'(aux_changed);
       12'h050: value = 32'(irq_status);
       12'h054: value = 32'(irq_enable);
       12'h0A0: value = 32'(delta);
@@ -474,12 +484,37 @@ module tb_wbank_model
     if (!found && pend.valid) fail($sformatf("%s pend valid with nothing pending", what));
   endfunction
 
+  // The auxiliary change mask of the entry waiting on the set, zero without one
+  function automatic void check_aux_changed();
+    logic [N_AUX-1:0] expected = '0;
+    foreach (entries[i]) begin
+      if (entries[i].waiting[BIT_AUX]) expected = entries[i].aux_changed;
+    end
+    if (dut_aux_changed !== expected) begin
+      fail($sformatf("auxiliary change mask %b expected %b", dut_aux_changed, expected));
+    end
+  endfunction
+
   // Outputs that follow the model state
   function automatic void check_outputs();
     for (int u = 0; u < N_USER; u++) check_pend(dut_comb_pend[u], u, $sformatf("user %0d", u));
     check_pend(dut_comb_pend[N_USER], BIT_AUX, "aux");
     check_pend(dut_pend_cal, BIT_CAL, "cal");
     check_pend(dut_pend_mask, BIT_MASK, "mask");
+    check_aux_changed();
+    if (dut_change.valid !== change_due.valid ||
+        (change_due.valid && (dut_change.time_at !== change_due.time_at ||
+                              dut_change.gen !== change_due.gen))) begin
+      fail($sformatf(
+           "calibration or mask switch report {%0b T=%0d gen=%0d} expected {%0b T=%0d gen=%0d}",
+           dut_change.valid,
+           dut_change.time_at,
+           dut_change.gen,
+           change_due.valid,
+           change_due.time_at,
+           change_due.gen
+           ));
+    end
     if (irq !== |(irq_status & irq_enable)) fail($sformatf("irq_o %b", irq));
     if (dut_sync_time !== sync_time) fail("sync time output");
     if (dut_lane_en !== lane_en) fail("lane enable output");
@@ -561,14 +596,16 @@ module tb_wbank_model
           irq_status[IRQ_COMMIT_ERR] = 1;
           expect_error = 1;
         end else begin
-          commit_accepted   = 1;
-          new_entry.targets = targets;
-          new_entry.waiting = targets;
-          new_entry.time_at = commit_time;
-          new_entry.gen     = time_base.gen;
-          new_entry.epoch   = pwdata[23:16];
-          new_entry.reached = 0;
-          new_entry.mask    = mask_shadow;
+          commit_accepted       = 1;
+          new_entry.targets     = targets;
+          new_entry.waiting     = targets;
+          new_entry.time_at     = commit_time;
+          new_entry.gen         = time_base.gen;
+          new_entry.epoch       = pwdata[23:16];
+          new_entry.reached     = 0;
+          new_entry.mask        = mask_shadow;
+          new_entry.aux_changed = aux_changed;
+          if (targets[BIT_AUX] && aux_changed != '1) cov_aux_partial++;
         end
       end
       12'h030: begin
@@ -596,6 +633,7 @@ module tb_wbank_model
         end
       end
       12'h048: mask_shadow = pwdata[N_ELEM-1:0];
+      12'h05C: aux_changed = pwdata[N_AUX-1:0];
       12'h050: begin
         irq_cleared = pwdata[N_IRQ_BITS-1:0];
         irq_status  = irq_status & ~pwdata[N_IRQ_BITS-1:0];
@@ -635,8 +673,9 @@ module tb_wbank_model
     end else if (init_done && reset_seen) begin
       check_outputs();
       reset_due = '0;
+      change_due = '0;
 
-      applied   = '0;
+      applied = '0;
       for (int u = 0; u <= N_USER; u++) begin
         if (comb_applied[u]) applied[(u<N_USER)?u : BIT_AUX] = 1;
       end
@@ -741,6 +780,10 @@ module tb_wbank_model
               found = 1;
               entries[i].waiting[t] = 0;
               epoch[t] = entries[i].epoch;
+              if ((t == BIT_CAL || t == BIT_MASK) && !change_due.valid) begin
+                change_due = '{valid: 1'b1, gen: entries[i].gen, time_at: entries[i].time_at};
+                cov_change_pulses++;
+              end
             end
           end
           if (!found) fail($sformatf("target bit %0d applied with nothing pending", t));
