@@ -4,7 +4,7 @@ Design review
 The plan was reviewed against the requirements before design work started, by working
 concrete cases through it. Each fault below was shown with a failing case, and the plan
 was fixed before the RTL was written. A second review of the plan added the cases marked
-R2. The last column names the test or run that covers each case. Unit tests run with
+R2, and a review of later changes to the plan added the cases marked LC. The last column names the test or run that covers each case. Unit tests run with
 ``make unit-<unit>``, and top-level tests with ``make top CFG=<build> TEST=<test>``. All
 of them run in ``make test``.
 
@@ -30,9 +30,32 @@ of them run in ``make test``.
      - Switching the auxiliary set leaves the other beams applying weights solved for the
        old auxiliary beams, for far longer than 256 updates.
      - high
-     - The frame that switches the auxiliary set resets every user beam with a non-empty
-       ``AUX_SEL``. Mask and calibration commits do not reset.
-     - ``unit-comb`` (switch pulse), ``unit-snap``, ``adp_auxswitch``
+     - The frame that switches the auxiliary set restarts and zeroes every user beam whose
+       ``AUX_SEL`` meets the commit's ``AUX_CHANGED``. Mask and calibration commits at
+       first did not restart, but a converged beam then stayed 16 to 22 dB below the
+       optimum until the solver forgot the old array, so they now restart the solver and
+       keep the applied weights until the first post after the restart.
+     - ``unit-comb`` (change mask), ``unit-snap``, ``adp_auxswitch``, ``adp_mask``
+   * - LC-1
+     - A re-point every 50 us restarts and zeroes every beam with a non-empty ``AUX_SEL``
+       at each auxiliary switch, and a post needs a whole window well after the restart,
+       so no beam ever posts.
+     - high
+     - An auxiliary commit carries ``AUX_CHANGED`` (reset value all ones), and only beams
+       whose ``AUX_SEL`` meets it restart. The specification states the restart spacing
+       (114 rounds) and what a beam keeps while restarts come faster.
+     - ``unit-wbank`` (capture at acceptance), ``unit-comb`` (change mask),
+       ``unit-snap`` (partial change masks), ``ctl_repoint``, ``adp_auxswitch``
+   * - LC-3
+     - A mask applied at ``T`` reaches the beamformer in frames ``T / 16`` to
+       ``T / 16 + 14`` through the analysis bank's history, so restarted problems can
+       start from a snapshot with the failed element.
+     - medium
+     - The restart takes effect at frame ``T / 16 + 15`` of the commit's generation, and
+       snapshots of the frames between are skips. A re-sync before that frame cancels the
+       restart.
+     - ``unit-snap`` (settling frames, restart frame, runs ended by a re-sync, other
+       generations with matching tags), ``adp_mask``
    * - DR-3
      - A commit accepted in the middle of an AXI burst to the same beam goes live with a
        table that was never fully loaded.
