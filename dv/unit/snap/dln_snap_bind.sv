@@ -25,6 +25,8 @@ bind dln_snap dln_snap_chk #(
     .restart_state         (restart_q),
     .issue_first_p0        (issue_first_p0),
     .issue_hold_p0         (issue_hold_p0),
+    .issue_first_p2        (issue_first_p2),
+    .issue_settle_p2       (issue_settle_p2),
     .change_run_q          (change_run_q),
     .settle_frame_p0       (settle_frame_p0),
     .change_restart_p0     (change_restart_p0)

@@ -32,6 +32,8 @@ module dln_snap_chk
     input logic [    N_USER-1:0][       1:0] restart_state,
     input logic                              issue_first_p0,
     input logic                              issue_hold_p0,
+    input logic                              issue_first_p2,
+    input logic                              issue_settle_p2,
     input logic                              change_run_q,
     input logic                              settle_frame_p0,
     input logic                              change_restart_p0
@@ -44,6 +46,7 @@ module dln_snap_chk
   logic        [ROUND_W-1:0]            cycle_q;
   logic                                 settled_q;
   logic        [ N_USER-1:0][N_AUX-1:0] sel_q;
+  logic                                 settling_q;
   logic        [ROUND_W-1:0]            slot_now;
   int unsigned                          beam_now;
 
@@ -61,7 +64,8 @@ module dln_snap_chk
   end
 
   always_ff @(posedge clk_i) begin
-    sel_q <= wbank_snap_aux_sel;
+    sel_q    <= wbank_snap_aux_sel;
+    settling_q <= issue_first_p2 && issue_settle_p2;
   end
 
   assign slot_now = {snap_qrd_issue.pass, snap_qrd_issue.problem};
@@ -75,7 +79,8 @@ module dln_snap_chk
     snap_qrd_issue.valid == (settled_q && (32'(snap_qrd_issue.problem) < N_PROB)))
   else $error("snap: issue valid wrong for problem %0d", snap_qrd_issue.problem);
 
-  // Skip only on a pass-0 issue, and count every one that is not held for a restart
+  // Skip only on a pass-0 issue, and count every one that is not held for a restart or taken
+  // from a settling frame
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snap_qrd_issue.skip |-> snap_qrd_issue.valid && (snap_qrd_issue.pass == '0))
   else $error("snap: skip outside a pass-0 issue");
@@ -87,7 +92,7 @@ module dln_snap_chk
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_first_p0 && !issue_hold_p0 |-> ##ISSUE_LAT
-          (snap_qrd_issue.skip && (beam_now == u)) == snap_wbank_skip[u])
+          (snap_qrd_issue.skip && !settling_q && (beam_now == u)) == snap_wbank_skip[u])
     else $error("snap: skip of beam %0d not counted", u);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -125,6 +130,10 @@ module dln_snap_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(settle_frame_p0 && change_restart_p0))
   else $error("snap: frame both settling and restarting");
+
+  // Snapshots of settling frames leave as skips
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settling_q |-> snap_qrd_issue.skip)
+  else $error("snap: settling snapshot issued without skip");
 
   // Held issues leave as skips
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -113,6 +113,7 @@ module tb_snap_env
   bit release_pending;
   logic [TIME_W-1:0] release_tag;
   run_t run;
+  run_t last_run;
   bit change_pending;
   logic [TIME_W-1:0] change_time;
   logic [GEN_W-1:0] change_gen;
@@ -280,6 +281,7 @@ module tb_snap_env
     reset_prev = '0;
     keep_prev = '0;
     run = '{default: '0};
+    last_run = '{default: '0};
     change_pending = 1'b0;
     release_pending = 1'b0;
     frame_settle = 1'b0;
@@ -586,6 +588,7 @@ module tb_snap_env
             restart: change_time + TIME_W'(HOP * 15)
         };
       end
+      last_run = run;
     end
 
     // Judge the frame against the run
@@ -605,8 +608,8 @@ module tb_snap_env
         run.active = 1'b0;
         change_drops++;
       end
-      if (run.active && frame_gen != run.gen && (frame_tag == run.restart ||
-                                                 frame_tag == run.first)) begin
+      if (last_run.active && frame_gen != last_run.gen &&
+          (frame_tag == last_run.restart || frame_tag == last_run.first)) begin
         foreign_hits++;
       end
     end

@@ -9,7 +9,7 @@ module dln_wbank_chk
     localparam int unsigned N_BEAM  = N_USER + N_AUX,
     localparam int unsigned N_TGT   = N_USER + 3,
     localparam int unsigned BEAM_W  = $clog2(N_BEAM),
-    localparam int unsigned ENTRY_W = 2 * N_TGT + TIME_W + GEN_W + EPOCH_W + 1
+    localparam int unsigned ENTRY_W = 2 * N_TGT + TIME_W + GEN_W + EPOCH_W + N_AUX + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
