@@ -24,6 +24,7 @@ package dln_tb_pkg;
   localparam bit [11:0] REG_EPOCH_OTHER = 12'h044;
   localparam bit [11:0] REG_MASK_SHADOW = 12'h048;
   localparam bit [11:0] REG_MASK_ACTIVE = 12'h04C;
+  localparam bit [11:0] REG_AUX_CHANGED = 12'h05C;
   localparam bit [11:0] REG_IRQ_STATUS = 12'h050;
   localparam bit [11:0] REG_IRQ_ENABLE = 12'h054;
   localparam bit [11:0] REG_ADAPT_CTRL = 12'h080;

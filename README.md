@@ -96,9 +96,11 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
   partial-product multiply in one stage, and needs one more register stage there.
 - The beam weight tables are 32 x 128-bit RAMs, exactly at the 4,096-bit limit below which
   arrays stay as flops, so the large build carries about 4 million cells of table flops.
-- Masking an element while a beam's canceller is converged lowers that beam's SINR by 16 to
-  22 dB until the next post (up to 64 rounds), because mask commits do not reset
-  adaptation (`make top TEST=adp_mask`).
+- Masking an element while a beam's canceller is converged lowers that beam's SINR by about
+  17 dB until the first post after the solver's restart (up to 114 rounds), because the
+  canceller keeps the weights solved for the old array until then. `adp_mask` fails: it
+  still expects a mask commit to restart nothing (no missed post, no held subband, a float
+  RLS reference that is not restarted), and it runs at a forgetting shift of 6.
 - The 3 dB SINR target is met with users at about 11 dB in-band SNR. With a user at about
   27 dB the block, like a float RLS, ends about 15 dB below the optimum after 256 updates.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
