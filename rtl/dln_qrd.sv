@@ -16,6 +16,7 @@ module dln_qrd
 
     // Adaptation control
     input logic [    N_USER-1:0]                   wbank_qrd_reset,
+    input logic [    N_USER-1:0]                   wbank_qrd_keep,
     input logic [    N_USER-1:0][QRD_LAMBDA_W-1:0] wbank_qrd_lambda_shift,
     input logic [    N_USER-1:0][       N_AUX-1:0] wbank_qrd_aux_sel,
     input logic [QRD_DIAG_W-1:0]                   wbank_qrd_delta,
@@ -573,12 +574,12 @@ module dln_qrd
     end
   end
 
-  // Zero the beam's canceller weights at a reset
+  // Zero the beam's canceller weights at a reset, unless the restart keeps the weights in use
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       qrd_canc_zero <= '0;
     end else begin
-      qrd_canc_zero <= wbank_qrd_reset;
+      qrd_canc_zero <= wbank_qrd_reset & ~wbank_qrd_keep;
     end
   end
 

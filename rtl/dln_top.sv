@@ -132,7 +132,7 @@ module dln_top
   dln_qrd_issue_t                                                 snap_qrd_issue;
   logic           [    N_USER-1:0]                                snap_qrd_reset;
   logic           [    N_USER-1:0]                                snap_top_keep;
-  logic           [    N_USER-1:0]                                top_keep_q;
+  logic           [    N_USER-1:0]                                top_qrd_keep;
   logic           [    N_USER-1:0][ QRD_LAMBDA_W-1:0]             wbank_qrd_lambda_shift;
   logic           [    N_USER-1:0][        N_AUX-1:0]             wbank_qrd_aux_sel;
   logic           [QRD_DIAG_W-1:0]                                wbank_qrd_delta;
@@ -151,7 +151,6 @@ module dln_top
   logic           [    USER_W-1:0]                                qrd_canc_post_beam;
   logic           [     N_SUB-1:0]                                qrd_canc_post_mask;
   logic           [    N_USER-1:0]                                qrd_canc_zero;
-  logic           [    N_USER-1:0]                                top_canc_solver_zero;
   logic           [    N_USER-1:0]                                top_canc_zero;
   logic           [    N_USER-1:0]                                canc_qrd_flip;
   logic           [    N_USER-1:0]                                canc_wbank_sat;
@@ -256,24 +255,9 @@ module dln_top
   // captured the beam would otherwise post pre-reset weights after the zeroing.
   assign top_qrd_reset = snap_qrd_reset | top_canc_zero;
 
-  // Drop the solver's own zero after a calibration or mask restart, which keeps the weights in
-  // use. The solver answers every reset with one zero pulse a cycle or more later, so the flag
-  // waits for that pulse.
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      top_keep_q <= '0;
-    end else begin
-      for (int unsigned u = 0; u < N_USER; u++) begin
-        if (snap_top_keep[u] && !top_canc_zero[u]) begin
-          top_keep_q[u] <= 1'b1;
-        end else if (qrd_canc_zero[u] || top_canc_zero[u]) begin
-          top_keep_q[u] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign top_canc_solver_zero = qrd_canc_zero & ~top_keep_q;
+  // A calibration or mask restart keeps the canceller weights in use, unless a zeroing
+  // request meets it
+  assign top_qrd_keep  = snap_top_keep & ~top_canc_zero;
 
   // Snapshot capture and pass issue
   dln_snap #(
@@ -306,6 +290,7 @@ module dln_top
       .rst_ni                (rst_n),
       .snap_qrd_issue        (snap_qrd_issue),
       .wbank_qrd_reset       (top_qrd_reset),
+      .wbank_qrd_keep        (top_qrd_keep),
       .wbank_qrd_lambda_shift(wbank_qrd_lambda_shift),
       .wbank_qrd_aux_sel     (wbank_qrd_aux_sel),
       .wbank_qrd_delta       (wbank_qrd_delta),
@@ -343,7 +328,7 @@ module dln_top
       .qrd_canc_post_en   (qrd_canc_post_en),
       .qrd_canc_post_beam (qrd_canc_post_beam),
       .qrd_canc_post_mask (qrd_canc_post_mask),
-      .qrd_canc_zero      (top_canc_solver_zero),
+      .qrd_canc_zero      (qrd_canc_zero),
       .top_canc_zero      (top_canc_zero),
       .canc_qrd_flip      (canc_qrd_flip),
       .canc_wbank_sat     (canc_wbank_sat),

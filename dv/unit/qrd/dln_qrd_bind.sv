@@ -8,6 +8,7 @@ bind dln_qrd dln_qrd_chk #(
     .rst_ni             (rst_ni),
     .snap_qrd_issue     (snap_qrd_issue),
     .wbank_qrd_reset    (wbank_qrd_reset),
+    .wbank_qrd_keep     (wbank_qrd_keep),
     .qrd_canc_zero      (qrd_canc_zero),
     .qrd_canc_wr_en     (qrd_canc_wr_en),
     .qrd_canc_wr_beam   (qrd_canc_wr_beam),

@@ -16,6 +16,7 @@ module dln_qrd_chk
 
     input dln_qrd_issue_t              snap_qrd_issue,
     input logic           [N_USER-1:0] wbank_qrd_reset,
+    input logic           [N_USER-1:0] wbank_qrd_keep,
     input logic           [N_USER-1:0] qrd_canc_zero,
     input logic                        qrd_canc_wr_en,
     input logic           [USER_W-1:0] qrd_canc_wr_beam,
@@ -135,10 +136,10 @@ module dln_qrd_chk
       snap_qrd_issue.valid && issue_seen_q |->
       {snap_qrd_issue.pass, snap_qrd_issue.problem} == issue_slot_q + issue_gap_q);
 
-  // Canceller zeroing follows each reset by one cycle
+  // Canceller zeroing follows each reset that does not keep the weights by one cycle
   zero_follows_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q |-> qrd_canc_zero == $past(
-      wbank_qrd_reset
+      wbank_qrd_reset & ~wbank_qrd_keep
   ));
 
   // The rotated vector is read after its write since reset and within 128 cycles of it

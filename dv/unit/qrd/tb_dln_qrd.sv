@@ -28,6 +28,7 @@ module tb_dln_qrd;
   // Solver ports
   dln_qrd_issue_t                                    issue;
   logic           [    N_USER-1:0]                   beam_reset;
+  logic           [    N_USER-1:0]                   keep_none;
   logic           [    N_USER-1:0][QRD_LAMBDA_W-1:0] lambda_shift;
   logic           [    N_USER-1:0][       N_AUX-1:0] aux_sel;
   logic           [QRD_DIAG_W-1:0]                   delta;
@@ -51,6 +52,7 @@ module tb_dln_qrd;
       .rst_ni                (rst_n),
       .snap_qrd_issue        (issue),
       .wbank_qrd_reset       (beam_reset),
+      .wbank_qrd_keep        (keep_none),
       .wbank_qrd_lambda_shift(lambda_shift),
       .wbank_qrd_aux_sel     (aux_sel),
       .wbank_qrd_delta       (delta),
@@ -168,6 +170,7 @@ module tb_dln_qrd;
   initial begin
     issue = '0;
     beam_reset = '0;
+    keep_none  = '0;
     lambda_shift = '0;
     aux_sel = '0;
     delta = '0;
