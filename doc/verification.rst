@@ -83,6 +83,22 @@ Top-level tests
      - both
      - Reset at power-on and in mid-traffic, an access on every port right after
        ``INIT_DONE``
+   * - ``dp_reset_busy``
+     - both
+     - Reset with lanes streaming, a burst in flight, a register access in its access phase,
+       beams adapting, a commit pending and the modem stalled; no port ready during reset and
+       the sweep, a transfer on every port in the first open cycle, ``irq_o`` low and
+       ``sync_i`` ignored, the whole register map at reset, then pass-through, steered and
+       cleared beams against the reference model with the latency unchanged
+   * - ``dp_slip``
+     - both
+     - One lane pauses and another skips samples by one and by several samples, counts and
+       ``LANE_ERR`` at the expected slot, beams off until the re-sync and clean after it,
+       nothing counted with ``LANE_MARK_PERIOD`` at 0
+   * - ``dp_markgap``
+     - both
+     - Lost beats at expected mark slots among ordinary gaps and a link drop, gaps and missed
+       marks only, ``LANE_MARK_PERIOD`` values 64, 90 and 33
    * - ``dp_resync``
      - both
      - Re-sync while running, old blocks delivered or counted, ``DISC`` on the new timeline
@@ -96,6 +112,17 @@ Top-level tests
    * - ``ctl_regs``
      - both
      - Reset values, access rules, W1C and read-to-clear counters
+   * - ``ctl_regs2``
+     - both
+     - Every register of the build: reset values, read-write fields and reserved bits,
+       read-only writes, every word outside the map and misaligned addresses, wait states,
+       W1C bits and ``irq_o``, read-to-clear counters (gaps under repeated reads, beamformer
+       saturation, dropped blocks, posts, held subbands, skips)
+   * - ``ctl_power``
+     - both
+     - Beam powers at the beamformer and canceller outputs against the float chain for 1024-
+       and 64-frame measurements, report time, a length change and a re-sync in mid-measurement,
+       and the canceller output of an adapting beam against the least-squares residual
    * - ``ctl_axi_read``
      - both
      - Reads answered with SLVERR beats

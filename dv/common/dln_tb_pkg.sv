@@ -459,6 +459,11 @@ package dln_tb_pkg;
     bit silent[MAX_ELEM];
     int refused[MAX_ELEM];
 
+    // Slips: from link time slip_at on, the lane runs slip_shift samples later (a pause whose
+    // beats come late, nothing lost) or, for a negative shift, earlier (skipped samples)
+    longint slip_at[MAX_ELEM][$];
+    int slip_shift[MAX_ELEM][$];
+
     bit active;
     bit start_request;
     bit stop_request;
@@ -496,6 +501,8 @@ package dln_tb_pkg;
         skew[e] = 0;
         silent[e] = 1'b0;
         refused[e] = 0;
+        slip_at[e].delete();
+        slip_shift[e].delete();
       end
     endfunction
 
@@ -526,9 +533,48 @@ package dln_tb_pkg;
       return state[lane][index] == STATE_ACCEPTED;
     endfunction
 
+    // Link time at which lane presents its sample index, -1 for a skipped sample
+    function longint link_of(int lane, longint index);
+      longint shift = 0;
+      longint link;
+      foreach (slip_at[lane][i]) begin
+        if (slip_at[lane][i] > index + skew[lane] + shift) break;
+        shift += slip_shift[lane][i];
+      end
+      link = index + skew[lane] + shift;
+      return (index_at_link(lane, link) == index) ? link : -1;
+    endfunction
+
+    // Sample index that lane presents at a link time, -1 in a pause or before the start
+    function longint index_at_link(int lane, longint link);
+      longint shift = 0;
+      foreach (slip_at[lane][i]) begin
+        if (slip_at[lane][i] > link) break;
+        if (slip_shift[lane][i] > 0 && link < slip_at[lane][i] + slip_shift[lane][i]) return -1;
+        shift += slip_shift[lane][i];
+      end
+      return (link - skew[lane] - shift >= 0) ? link - skew[lane] - shift : -1;
+    endfunction
+
+    function longint index_at(int lane, longint cycle);
+      return index_at_link(lane, cycle - longint'(start_cycle));
+    endfunction
+
+    // Hold lane back for a number of cycles before its sample index; the beats come late
+    function void add_pause(int lane, int index, int cycles);
+      slip_at[lane].push_back(link_of(lane, index));
+      slip_shift[lane].push_back(cycles);
+    endfunction
+
+    // Drop a number of samples from index on without an idle cycle; the lane runs early
+    function void add_skip(int lane, int index, int count);
+      slip_at[lane].push_back(link_of(lane, index));
+      slip_shift[lane].push_back(-count);
+    endfunction
+
     // Cycle in which lane presents its sample index
     function longint unsigned present_cycle(int lane, longint index);
-      return start_cycle + longint'(index) + skew[lane];
+      return start_cycle + longint'(link_of(lane, index));
     endfunction
 
     function int refused_total();
@@ -603,7 +649,7 @@ package dln_tb_pkg;
       logic [31:0] valid = '0;
       logic [31:0] user = '0;
       for (int e = 0; e < n_lanes; e++) begin
-        int n = int'(link_time) - skew[e];
+        int n = int'(index_at_link(e, link_time));
         presented_index[e] = n;
         presented_valid[e] = 1'b0;
         presented_mark[e]  = 1'b0;

@@ -556,7 +556,9 @@ package dln_ref_pkg;
       timeline = timelines[index];
       if (sample_time < timeline.sync_time || sample_time >= timeline.end_time) return 0;
       if (!timeline.lane_en[elem]) return 0;
-      link_index = timeline.mark_index[elem] + (sample_time - timeline.sync_time);
+      // Released lanes write one slot per cycle, so a slipped lane carries what came late or early
+      link_index = lanes.index_at(elem, longint'(lanes.present_cycle(elem, timeline.mark_index[elem]))
+                                  + (sample_time - timeline.sync_time));
       if (!lanes.accepted(elem, link_index)) return 0;
       era = ingress_eras[ingress_era_at(generation, sample_time)];
       if (era.mask[elem]) return 0;

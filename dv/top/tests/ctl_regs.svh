@@ -48,7 +48,7 @@ class ctl_regs extends ctl_base;
 
   // Addresses outside this build's map: zero and PSLVERR, writes change nothing
   task check_unmapped();
-    bit [11:0] holes[$] = '{12'h058, 12'h05C, 12'h07C, 12'h0FC, 12'h13C, 12'h1FC, 12'hFFC, 12'h800};
+    bit [11:0] holes[$] = '{12'h060, 12'h07C, 12'h0FC, 12'h13C, 12'h1FC, 12'hFFC, 12'h800};
     bit [31:0] value;
     bit slverr;
     dln_report::note("ctl_regs: addresses outside the map");
@@ -60,8 +60,8 @@ class ctl_regs extends ctl_base;
       holes.push_back(12'h190 + 12'(4 * env.n_user));
       holes.push_back(12'h0B0 + 12'(4 * env.n_user));
     end
-    holes.push_back(12'h0A8);
-    holes.push_back(12'h1A0);
+    holes.push_back(12'h1A0 + 12'(8 * env.n_user));
+    holes.push_back(12'h400 + 12'(4 * env.n_elem));
     if (env.n_user < 4) holes.push_back(REG_CANC_SAT + 12'(4 * env.n_user));
     holes.push_back(env.lane_reg(REG_GAPS, env.n_elem));
     holes.push_back(env.lane_reg(REG_LINK_DROPS, env.n_elem));

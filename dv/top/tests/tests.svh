@@ -54,3 +54,12 @@
 `include "adp_reset_window.svh"
 `include "adp_mask.svh"
 `include "adp_edge.svh"
+
+// Reset, register map, power meter and lane slip tests
+`include "dp_lane_base.svh"
+`include "dp_slip.svh"
+`include "dp_markgap.svh"
+`include "ctl_map.svh"
+`include "ctl_regs2.svh"
+`include "dp_reset_busy.svh"
+`include "ctl_power.svh"
