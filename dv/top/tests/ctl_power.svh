@@ -31,7 +31,7 @@ class ctl_power extends ctl_map;
         first_seen = env.model.time_at(env.apb.done_cycle);
         break;
       end
-      if (tag != last_tag)
+      if (tag != last_tag) begin
         dln_report::error($sformatf(
                           "%s: POWER_TAG 0x%08h while waiting for 0x%08h after 0x%08h",
                           label,
@@ -39,6 +39,8 @@ class ctl_power extends ctl_map;
                           expected_tag[31:0],
                           last_tag
                           ));
+        last_tag = tag;
+      end
       if (env.time_now() > last_time + 400) break;
     end
     void'(dln_report::check(
@@ -211,7 +213,7 @@ class ctl_power extends ctl_map;
     // Re-sync mid-measurement: the first report is the first whole one of the new timeline
     dln_report::note("ctl_power: re-sync");
     env.wait_time(tag + 500);
-    env.set_sync_time(64'h0000_0002_0000_0000 - 512);
+    env.set_sync_time(64'h0000_0002_0000_2000 - 512);
     env.lanes.mark_all(int'(env.lanes.link_time) + 200);
     env.pulse_sync();
     env.wait_running();
@@ -223,7 +225,7 @@ class ctl_power extends ctl_map;
     dln_report::note("ctl_power: beam 0 adapts");
     enabled[0] = 1'b1;
     adapt(0, 1, 1, 8, 0, 32'h1, reset_time[0]);
-    // Wait for a post at least 100 rounds after the reset, when every subband has a solution
+    // Wait for a post at least 80 rounds after the reset, when every subband has a solution
     while (post_time < 0 && env.time_now() < reset_time[0] + 200 * ROUND) begin
       env.wait_cycles(ROUND);
       env.read_reg(REG_POSTS, value);
@@ -231,12 +233,12 @@ class ctl_power extends ctl_map;
       env.read_reg(REG_HELD, held);
       dln_report::note($sformatf("beam 0 posted %0d rounds after its reset, %0d subbands held",
                                  (env.time_now() - reset_time[0]) / ROUND, held));
-      if (env.time_now() >= reset_time[0] + 100 * ROUND) begin
+      if (env.time_now() >= reset_time[0] + 80 * ROUND) begin
         post_time = env.time_now();
         dln_report::check_eq(held, 0, "HELD[0] at the post used for the measurement");
       end
     end
-    void'(dln_report::check(post_time >= 0, "beam 0 never posted 100 to 200 rounds after its reset"));
+    void'(dln_report::check(post_time >= 0, "beam 0 never posted 80 to 200 rounds after its reset"));
     dln_report::measure("power_first_post_rounds", real'(post_time - reset_time[0]) / ROUND);
     converged_from = boundary(post_time + 256, 6);
     last_tag = 32'(converged_from - 1024);

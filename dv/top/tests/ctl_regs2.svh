@@ -165,7 +165,14 @@ class ctl_regs2 extends ctl_map;
     saturate_user(sat_user);
     saturate_aux(sat_aux);
     commit_settled((32'(1) << sat_user) | (32'(1) << TGT_AUX), 8'd2);
-    env.wait_cycles(300);
+
+    // Drive every lane with a large constant for a while, so that even eight elements clip
+    begin
+      int first = int'(env.lanes.link_time) + 50;
+      for (int n = first; n < first + 600; n++)
+      for (int e = 0; e < env.n_elem; e++) env.lanes.samples[e][n] = cpx_pack(20000, 0);
+    end
+    env.wait_cycles(900);
     zero_user(sat_user);
     zero_aux(sat_aux);
     commit_settled((32'(1) << sat_user) | (32'(1) << TGT_AUX), 8'd3);

@@ -109,6 +109,11 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
 - The snapshot unit's and solver's bound checkers are not bound in the top-level
   testbench. The solver's delay-RAM check fired there in the first rounds after reset, and
   the cause (the checker's start-up or a real read before write) has not been analysed.
+- The lane slip check after release, the missed-mark counters, the auxiliary change mask
+  and the power meter are specified but not built yet, so `dp_slip`, `dp_markgap`,
+  `ctl_power`, `ctl_regs2` and `dp_reset_busy` fail in both builds and are listed in
+  `dv/known_issues.list`. Apart from those registers, every check of `dp_reset_busy` and
+  `ctl_regs2` passes.
 - Not built yet: the per-beam power meter, coverage, formal proofs, the mutant table and
   run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
   the large build only, and most adaptive tests run the large build only.
