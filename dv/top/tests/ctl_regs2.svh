@@ -31,7 +31,7 @@ class ctl_regs2 extends ctl_map;
     end
   endtask
 
-  // Writes to read-only registers are ignored without error
+  // Writes to read-only and read-to-clear registers are ignored without error
   task check_read_only();
     bit [31:0] earlier;
     bit [31:0] after;
@@ -44,6 +44,14 @@ class ctl_regs2 extends ctl_map;
       dln_report::check_eq(slverr, 0, $sformatf("PSLVERR of a write to %s", regs[i].name));
       env.read_reg(regs[i].addr, after);
       dln_report::check_eq(after, earlier, $sformatf("%s after a write", regs[i].name));
+    end
+
+    // Quiet counters read zero after a write of ones
+    foreach (regs[i]) begin
+      if (regs[i].access != ACCESS_RC || regs[i].name.substr(0, 4) == "SKIPS") continue;
+      timed_access(1, regs[i].addr, 32'hFFFF_FFFF, after, slverr);
+      dln_report::check_eq(slverr, 0, $sformatf("PSLVERR of a write to %s", regs[i].name));
+      expect_reg(regs[i].addr, 0, $sformatf("%s after a write of ones", regs[i].name));
     end
   endtask
 

@@ -15,6 +15,8 @@ class dp_reset_busy extends ctl_map;
   longint first_ready[PORTS];
   longint first_beam_valid;
   longint first_irq;
+  int closed_errors = 0;
+  int closed_checks = 0;
   bit watching;
   bit armed;
   longint latency_seen = -1;
@@ -49,10 +51,39 @@ class dp_reset_busy extends ctl_map;
         if (ready[p] && valid[p] && first_take[p] < 0) first_take[p] = longint'(env.cycle());
       end
       if (env.sys.irq !== 1'b0 && first_irq < 0) first_irq = longint'(env.cycle());
+
+      // Response and sideband outputs hold their reset values until INIT_DONE
+      if (env.sys.rst_n === 1'b0 ||
+          longint'(env.cycle()) < env.reset_release_cycle + OPEN_AFTER_RELEASE)
+        check_closed_values();
       if ((|env.beams.vif.tvalid) === 1'b1 && first_beam_valid < 0)
         first_beam_valid = longint'(env.cycle());
     end
   endtask
+
+  function void check_closed_values();
+    bit ok;
+    ok = env.apb.vif.pslverr === 1'b0 && env.apb.vif.prdata === 32'h0 &&
+        env.axi.vif.bid === 4'h0 && env.axi.vif.bresp === 2'b00 && env.axi.vif.rid === 4'h0 &&
+        env.axi.vif.rdata === 128'h0 && env.axi.vif.rresp === AXI_RESP_SLVERR &&
+        env.axi.vif.rlast === 1'b1 && (|env.beams.vif.tlast) === 1'b0 &&
+        (|env.beams.vif.tuser) === 1'b0;
+    if (!ok && closed_errors++ < 4)
+      dln_report::error($sformatf(
+                        "cycle %0d in reset or the sweep: pslverr %b prdata %h bid %h bresp %b rid %h rresp %b rlast %b tlast %b tuser zero %b",
+                        env.cycle(),
+                        env.apb.vif.pslverr,
+                        env.apb.vif.prdata,
+                        env.axi.vif.bid,
+                        env.axi.vif.bresp,
+                        env.axi.vif.rid,
+                        env.axi.vif.rresp,
+                        env.axi.vif.rlast,
+                        env.beams.vif.tlast,
+                        (|env.beams.vif.tuser) === 1'b0
+                        ));
+    closed_checks++;
+  endfunction
 
   function void start_watch();
     for (int p = 0; p < PORTS; p++) begin
@@ -117,6 +148,10 @@ class dp_reset_busy extends ctl_map;
             first_irq,
             env.reset_release_cycle)
     ));
+    void'(dln_report::check(closed_checks > OPEN_AFTER_RELEASE, $sformatf(
+                            "%s: outputs checked in only %0d cycles of reset and sweep", label,
+                            closed_checks)));
+    closed_checks = 0;
     dln_report::measure($sformatf("%s_open_cycles", label), real'(first_take[PORT_LANE] -
                                                                  env.reset_release_cycle));
   endfunction
@@ -189,7 +224,8 @@ class dp_reset_busy extends ctl_map;
         first_beam_valid < 0, $sformatf("%s: a beam was valid before alignment", label)
     ));
     switch_time = env.commit_time(128);
-    env.commit_ok(env.all_user_targets(), switch_time, epoch);
+    env.commit_ok(env.all_user_targets() | (32'(1) << TGT_CAL) | (32'(1) << TGT_MASK), switch_time,
+                  epoch);
     env.wait_time(switch_time + 1200);
 
     // The last beam's cleared table gave zeros, now it is steered too
@@ -234,6 +270,12 @@ class dp_reset_busy extends ctl_map;
     dln_report::note("dp_reset_busy: busy block");
     load_aux_set(env.n_user);
     commit_settled(32'(1) << TGT_AUX, 8'd6);
+
+    // Non-unity calibration in both banks and a full mask shadow, which the reset must clear
+    load_cal_one(selected[0], 32'h0000_2000);
+    commit_settled(32'(1) << TGT_CAL, 8'd8);
+    load_cal_one(selected[0], 32'h0000_1000);
+    env.write_reg(REG_MASK_SHADOW, elem_bits());
     for (int b = 0; b < env.n_user; b++) adapt(b, 1, 1, 8, 0, all_aux(), reset_time[b]);
     adapt_cycle = longint'(env.cycle());
     env.commit_ok(32'(1), env.commit_time(8000), 8'd7);
@@ -246,7 +288,7 @@ class dp_reset_busy extends ctl_map;
     env.axi.w_idle_percent = 30;
     fork
       env.axi.write_burst(AXI_USER_BASE + 17'(AXI_REGION_BYTES * (env.n_user - 1)), data, strobes,
-                          resp);
+                          resp, 4'h7);
     join_none
     env.write_reg(REG_IRQ_ENABLE, (32'd1 << IRQ_BITS) - 1);
     env.wait_cycles(120);
@@ -265,7 +307,8 @@ class dp_reset_busy extends ctl_map;
     env.write_reg(REG_IRQ_ENABLE, 0);
     check_map_reset("after the second reset");
 
-    // The aborted burst wrote nothing, so the last beam is zero after its commit
+    // The aborted burst wrote nothing and got no response (its AWID differs from the new one's),
+    // so the last beam is zero after its commit
     traffic("second", 64'h0000_0000_4000_0000, 8'd9);
     dln_report::measure("reset_busy_cycles", real'(longint'(env.cycle()) - started));
   endtask
