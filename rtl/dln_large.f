@@ -4,6 +4,7 @@ rtl/dln_wbank_pkg.sv
 rtl/dln_sfb_pkg.sv
 rtl/dln_qrd_pkg.sv
 rtl/dln_afb_pkg.sv
+rtl/dln_ram_pkg.sv
 rtl/dln_ram_1r1w.sv
 rtl/dln_ram_sp.sv
 rtl/dln_rst_sync.sv
@@ -19,6 +20,7 @@ rtl/dln_afb.sv
 rtl/dln_cmac_sum.sv
 rtl/dln_comb.sv
 rtl/dln_canc.sv
+rtl/dln_power.sv
 rtl/dln_ifft32_stage.sv
 rtl/dln_ifft32.sv
 rtl/dln_sfb_ola.sv

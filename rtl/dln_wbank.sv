@@ -69,10 +69,12 @@ module dln_wbank
     input logic          [N_ELEM-1:0] ingress_wbank_underrun,
     input logic          [N_ELEM-1:0] ingress_wbank_overrun,
     input logic          [N_ELEM-1:0] ingress_wbank_link_drop,
+    input logic          [N_ELEM-1:0] ingress_wbank_missed_mark,
 
     output logic      [TIME_W-1:0]             wbank_ingress_sync_time,
     output logic      [N_ELEM-1:0]             wbank_ingress_lane_en,
     output logic      [      15:0]             wbank_ingress_link_drop_cycles,
+    output logic      [      15:0]             wbank_ingress_mark_period,
     output dln_wgt_t  [       1:0][N_ELEM-1:0] wbank_ingress_cal,
     output dln_pend_t                          wbank_ingress_pend_cal,
     output dln_pend_t                          wbank_ingress_pend_mask,
@@ -101,7 +103,13 @@ module dln_wbank
     output logic          [QRD_DIAG_W-1:0]                   wbank_qrd_r_floor,
     input  dln_qrd_stat_t [    N_USER-1:0]                   qrd_wbank_stat,
 
-    input logic [N_USER-1:0] sfb_wbank_drop
+    input logic [N_USER-1:0] sfb_wbank_drop,
+
+    output logic [POWER_FRAMES_W-1:0]                 wbank_power_frames,
+    output logic                                      wbank_power_restart,
+    input  logic [        N_USER-1:0][APB_DATA_W-1:0] power_wbank_main,
+    input  logic [        N_USER-1:0][APB_DATA_W-1:0] power_wbank_canc,
+    input  logic [    APB_DATA_W-1:0]                 power_wbank_tag
 );
 
   localparam int unsigned N_TGT = N_USER + 3;
@@ -178,6 +186,7 @@ module dln_wbank
       .ingress_wbank_underrun        (ingress_wbank_underrun),
       .ingress_wbank_overrun         (ingress_wbank_overrun),
       .ingress_wbank_link_drop       (ingress_wbank_link_drop),
+      .ingress_wbank_missed_mark     (ingress_wbank_missed_mark),
       .comb_wbank_sat                (comb_wbank_sat),
       .canc_wbank_sat                (canc_wbank_sat),
       .sfb_wbank_drop                (sfb_wbank_drop),
@@ -199,6 +208,7 @@ module dln_wbank
       .wbank_ingress_sync_time       (wbank_ingress_sync_time),
       .wbank_ingress_lane_en         (wbank_ingress_lane_en),
       .wbank_ingress_link_drop_cycles(wbank_ingress_link_drop_cycles),
+      .wbank_ingress_mark_period     (wbank_ingress_mark_period),
       .wbank_canc_aux_sel            (wbank_canc_aux_sel),
       .wbank_canc_bypass             (wbank_canc_bypass),
       .wbank_snap_input_shift        (wbank_snap_input_shift),
@@ -208,6 +218,11 @@ module dln_wbank
       .wbank_qrd_aux_sel             (wbank_qrd_aux_sel),
       .wbank_qrd_delta               (wbank_qrd_delta),
       .wbank_qrd_r_floor             (wbank_qrd_r_floor),
+      .wbank_power_frames            (wbank_power_frames),
+      .wbank_power_restart           (wbank_power_restart),
+      .power_wbank_main              (power_wbank_main),
+      .power_wbank_canc              (power_wbank_canc),
+      .power_wbank_tag               (power_wbank_tag),
       .irq_o                         (irq_o)
   );
 

@@ -28,8 +28,8 @@ Both run one element sample per cycle at 460.8 MHz.
 
 ## Features
 
-- Lane deskew with alignment to a 64-bit sample-time counter, gap zero-fill, link-drop,
-  underrun and overrun counters
+- Lane deskew with alignment to a 64-bit sample-time counter, gap zero-fill, link-drop
+  counters, and slip detection on periodic marked beats (late and early marks, missed marks)
 - Per-element complex calibration and element masking, switched at a commanded sample
 - 256-tap prototype, 32 subbands decimated by 16, pipelined 32-point FFT and inverse FFT
 - 4 user and 8 auxiliary beams in every subband (768 complex multiply-accumulates per
@@ -41,6 +41,7 @@ Both run one element sample per cycle at 460.8 MHz.
   internal cells, Newton-Raphson back-substitution, weight posts every 64 rounds, freeze
   on saturation or fault
 - Block-based skid buffer per beam with counted drops and discontinuity flags
+- Per-beam power meter at the beamformer and canceller outputs over 2^n frames
 
 ## Running
 
@@ -51,10 +52,10 @@ make lint elab test
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs the Yosys
 structural check, and `make test` runs every unit and top-level test and ends with a pass
 and fail count. `make proto` regenerates the prototype table, and `make synth` runs the
-unit synthesis and timing. The tests need Verilator 5, slang, Yosys, Python 3 with NumPy
-and SciPy. The documents are in `doc/`: the interface specification, the
-microarchitecture, the filter bank design, the design review and the verification plan.
-The C register header is `sw/dln_regs.h`.
+RAM wrapper check (`make ram-check`) and the unit synthesis and timing. The tests need
+Verilator 5, slang, Yosys, Python 3 with NumPy and SciPy. The documents are in `doc/`: the
+interface specification, the microarchitecture, the filter bank design, the design review
+and the verification plan. The C register header is `sw/dln_regs.h`.
 
 ## Measured results
 
@@ -74,17 +75,23 @@ Each figure is printed by the named test as a `MEASURE` line when `make test` ru
 | Re-convergence after an auxiliary-set switch, below the optimum | within 3 dB after 256 updates | 2.0 to 3.0 dB after 150 to 198 updates | not run | `make top TEST=adp_auxswitch` |
 
 Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
-(`make synth`, large build, one channel of each repeated unit, no wire parasitics):
+(`make synth`, large build, one channel of each repeated unit, no wire parasitics). The
+weight bank is synthesized whole in both builds (`make synth SYNTH_UNITS="wbank wbank_small"`),
+with its beam weight tables in register-file macros, and its cell count leaves out the
+macros. The wbank rows were timed with buffered input ports, and the other rows come from
+an earlier run without that step.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
-| ingress (one lane) | 11,998 | 291 ps |
+| ingress (one lane) | 12,200 | 317 ps |
 | afb (one element) | 100,817 | 522 ps |
 | cmac_sum (one 32-term beam sum) | 164,767 | 216 ps |
 | comb control | 20,959 | 597 ps |
-| canc (one beam) | 88,565 | 566 ps |
+| canc (one beam) | 88,718 | 577 ps |
+| power (four beams) | 48,658 | 592 ps |
 | sfb (one beam) | 59,206 | 162 ps |
-| wbank (reduced) | 95,848 | 381 ps |
+| wbank, large build (weight tables: 552 fakeregfile_32x46 macros, 45,492 um2) | 52,019 | 239 ps |
+| wbank, small build (weight tables: 72 fakeregfile_32x46 macros, 5,934 um2) | 20,131 | 505 ps |
 | snap | 11,998 | 824 ps |
 | qrd (without its cell array) | 42,869 | -188 ps |
 | qrd boundary and internal cells | 66,342 and 109,079 | 760 ps and 827 ps |
@@ -94,8 +101,6 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
 - The solver's back-substitution misses the 2170 ps clock by 188 ps at the slow corner
   (`make synth`). The path runs from the row index through the operand selection into the
   partial-product multiply in one stage, and needs one more register stage there.
-- The beam weight tables are 32 x 128-bit RAMs, exactly at the 4,096-bit limit below which
-  arrays stay as flops, so the large build carries about 4 million cells of table flops.
 - Masking an element while a beam's canceller is converged lowers that beam's SINR by 16 to
   22 dB until the next post (up to 64 rounds), because mask commits do not reset
   adaptation (`make top TEST=adp_mask`).
@@ -104,16 +109,12 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
   but cannot drain the backlog while the stream runs; stalls totalling more than 48 cycles
   lose a block (counted and flagged).
-- The ingress underrun and overrun counters after release cannot be reached, because a
-  released lane writes and pops one entry every cycle.
+- `ctl_regs` (both builds) still checks `LANE_MARK_PERIOD` (0x058) and, in the large
+  build, `MISSED_MARKS` (0x400, 0x40C) as unmapped addresses, which the register map now
+  assigns, so it fails on the accesses to those addresses until its list of holes is updated.
 - The snapshot unit's and solver's bound checkers are not bound in the top-level
   testbench. The solver's delay-RAM check fired there in the first rounds after reset, and
   the cause (the checker's start-up or a real read before write) has not been analysed.
-- The lane slip check after release, the missed-mark counters, the auxiliary change mask
-  and the power meter are specified but not built yet, so `dp_slip`, `dp_markgap`,
-  `ctl_power`, `ctl_regs2` and `dp_reset_busy` fail in both builds and are listed in
-  `dv/known_issues.list`. Apart from those registers, every check of `dp_reset_busy` and
-  `ctl_regs2` passes.
-- Not built yet: the per-beam power meter, coverage, formal proofs, the mutant table and
+- Not built yet: coverage, formal proofs, the mutant table and
   run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
   the large build only, and most adaptive tests run the large build only.
