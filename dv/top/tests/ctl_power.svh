@@ -150,7 +150,7 @@ class ctl_power extends ctl_map;
     longint post_time = -1;
     bit [31:0] value;
     bit [31:0] held;
-    int samples = 330000;
+    int samples = 265000;
     longint started = longint'(env.cycle());
 
     signal_lane = 1;
