@@ -72,11 +72,13 @@ def main(run_dir, cfg):
             continue
         B = fbank.beamform(X, w)
         for u in range(n_user):
-            # Rounding B to integers adds 1/12 LSB^2 per part
-            expected = (np.sum(np.abs(B[u]) ** 2) / 2 ** (n + 5)) + 1 / 6
+            # Rounding B to integers adds 1/12 LSB^2 per part, except on a beam of zero weights
+            expected = np.sum(np.abs(B[u]) ** 2) / 2 ** (n + 5)
+            if np.any(w[u]):
+                expected += 1 / 6
             seen = report["main"][u]
             error = abs(seen - expected)
-            if expected > 0:
+            if expected >= 1000:
                 worst = max(worst, error / expected)
             if error > RELATIVE_LIMIT * expected + ABSOLUTE_LIMIT:
                 print(f"check_ctl_power: report {index} tag {tag} beam {u}: POWER_MAIN {seen}, "

@@ -109,9 +109,8 @@ an earlier run without that step.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
   but cannot drain the backlog while the stream runs; stalls totalling more than 48 cycles
   lose a block (counted and flagged).
-- `ctl_regs` (both builds) still checks `LANE_MARK_PERIOD` (0x058) and, in the large
-  build, `MISSED_MARKS` (0x400, 0x40C) as unmapped addresses, which the register map now
-  assigns, so it fails on the accesses to those addresses until its list of holes is updated.
+- `AUX_CHANGED` (0x05C) is specified but not built yet, so `ctl_regs2` and `dp_reset_busy`
+  fail in both builds on their accesses to it. Every other check of those two tests passes.
 - The snapshot unit's and solver's bound checkers are not bound in the top-level
   testbench. The solver's delay-RAM check fired there in the first rounds after reset, and
   the cause (the checker's start-up or a real read before write) has not been analysed.
