@@ -156,7 +156,6 @@ class dp_reset_busy extends ctl_map;
                                                                  env.reset_release_cycle));
   endfunction
 
-  // Pass-through beam 0 burst, a read burst and the APB access, all waiting on the reset
   // A sync pulse during the sweep, with marked beats behind it, must be ignored
   task stray_sync();
     env.lanes.mark_all(int'(env.lanes.link_time) + 24);
@@ -168,8 +167,8 @@ class dp_reset_busy extends ctl_map;
                                longint'(env.cycle()) - env.reset_release_cycle));
   endtask
 
+  // Pass-through beam 0 burst, a read burst and the APB access, all waiting on the reset
   task requests_through_reset(string label, bit apb_write, int reset_cycles);
-    bit [1:0] resp;
     bit [1:0] read_resp[$];
     bit [127:0] read_data[$];
     bit [31:0] value;
