@@ -108,9 +108,6 @@ an earlier run without that step.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
   but cannot drain the backlog while the stream runs; stalls totalling more than 48 cycles
   lose a block (counted and flagged).
-- `ctl_regs` (both builds) still checks `LANE_MARK_PERIOD` (0x058) and, in the large
-  build, `MISSED_MARKS` (0x400, 0x40C) as unmapped addresses, which the register map now
-  assigns, so it fails on the accesses to those addresses until its list of holes is updated.
 - Not built yet: coverage, formal proofs, the mutant table and
   run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
   the large build only, and most adaptive tests run the large build only.
