@@ -36,26 +36,6 @@ of them run in ``make test``.
        optimum until the solver forgot the old array, so they now restart the solver and
        keep the applied weights until the first post after the restart.
      - ``unit-comb`` (change mask), ``unit-snap``, ``adp_auxswitch``, ``adp_mask``
-   * - LC-1
-     - A re-point every 50 us restarts and zeroes every beam with a non-empty ``AUX_SEL``
-       at each auxiliary switch, and a post needs a whole window well after the restart,
-       so no beam ever posts.
-     - high
-     - An auxiliary commit carries ``AUX_CHANGED`` (reset value all ones), and only beams
-       whose ``AUX_SEL`` meets it restart. The specification states the restart spacing
-       (114 rounds) and what a beam keeps while restarts come faster.
-     - ``unit-wbank`` (capture at acceptance), ``unit-comb`` (change mask),
-       ``unit-snap`` (partial change masks), ``ctl_repoint``, ``adp_auxswitch``
-   * - LC-3
-     - A mask applied at ``T`` reaches the beamformer in frames ``T / 16`` to
-       ``T / 16 + 14`` through the analysis bank's history, so restarted problems can
-       start from a snapshot with the failed element.
-     - medium
-     - The restart takes effect at frame ``T / 16 + 15`` of the commit's generation, and
-       snapshots of the frames between are skips. A re-sync before that frame cancels the
-       restart.
-     - ``unit-snap`` (settling frames, restart frame, runs ended by a re-sync, other
-       generations with matching tags), ``adp_mask``
    * - DR-3
      - A commit accepted in the middle of an AXI burst to the same beam goes live with a
        table that was never fully loaded.
@@ -148,3 +128,97 @@ of them run in ``make test``.
      - The loader collects the whole burst in a 4 KiB buffer and writes the shadow bank
        only after the last beat arrived with all strobes set.
      - ``unit-wbank``, ``ctl_axi_refuse``
+
+Later changes
+-------------
+
+Three later changes to the plan were reviewed in the same way: lane slip detection after
+release, weight tables in register-file macros, and a solver restart on mask and
+calibration commits. The cases LC-1 to LC-5 come from that review. The cases marked F were
+found by reading the RTL and the results of the first release, and led to those changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - LC-1
+     - A re-point every 50 us restarts and zeroes every beam with a non-empty ``AUX_SEL``
+       at each auxiliary switch, and a post needs a whole window well after the restart,
+       so no beam ever posts.
+     - high
+     - An auxiliary commit carries ``AUX_CHANGED`` (reset value all ones), and only beams
+       whose ``AUX_SEL`` meets it restart. The specification states the restart spacing
+       (114 rounds) and what a beam keeps while restarts come faster.
+     - ``unit-wbank`` (capture at acceptance), ``unit-comb`` (change mask),
+       ``unit-snap`` (partial change masks), ``ctl_repoint``, ``adp_auxswitch``,
+       ``adp_repoint_aux``, ``adp_fastrestart``, ``adp_soak``
+   * - LC-2
+     - With periodic lane marks, a one-beat gap exactly at a lane's expected mark slot
+       writes a gap zero there, so the lane is reported as slipped although it is in
+       time, and firmware re-syncs every beam.
+     - high
+     - A gap in the expected slot decides nothing. It counts a missed mark, and the next
+       mark is checked. An underrun is a marked beat written late or a real unmarked beat
+       in the expected slot.
+     - ``unit-ingress`` (gaps at the slot), ``dp_markgap``
+   * - LC-3
+     - A mask applied at ``T`` reaches the beamformer in frames ``T / 16`` to
+       ``T / 16 + 14`` through the analysis bank's history, so restarted problems can
+       start from a snapshot with the failed element.
+     - medium
+     - The restart takes effect at frame ``T / 16 + 15`` of the commit's generation, and
+       snapshots of the frames between are skips. A re-sync before that frame cancels the
+       restart.
+     - ``unit-snap`` (settling frames, restart frame, runs ended by a re-sync, other
+       generations with matching tags), ``unit-qrd`` (update count), ``adp_mask``,
+       ``adp_calrestart``
+   * - LC-4
+     - Pairing two 128-bit loader beats into one table word cannot handle a single-beat
+       burst to elements 4 to 7. Waiting for a partner hangs the response, and writing
+       anyway overwrites elements 0 to 3.
+     - medium
+     - Every beat is written through the macros' per-bit write mask, and beats are never
+       paired.
+     - ``unit-wbank`` (single beats, bursts inside rows), ``make ram-check``
+   * - LC-5
+     - With a mark period of 32 and a skew of 20, a sync pulse between two lanes' copies of
+       one mark releases the lanes one period apart, and every later mark lands on its
+       expected slot, so nothing is reported.
+     - medium
+     - ``LANE_MARK_PERIOD`` acts as at least 64, more than the FIFO depth plus the largest
+       skew, so the late lane's FIFO fills and alignment restarts.
+     - ``unit-ingress`` (pulse between two copies of a mark)
+   * - F-1
+     - The beam weight tables were 192 RAMs of exactly 4,096 bits, the size up to which
+       the RAM wrapper keeps an array as flops, so the large build carried 786 kbit of
+       table flops and their read multiplexers.
+     - high
+     - One RAM per beam and lane, 32 words of ``32 N_ELEM`` bits, mapped to 1R1W
+       register-file macros.
+     - ``make synth`` (weight bank macros), ``make ram-check``, ``unit-wbank``
+   * - F-2
+     - After release a delayed beat shifted its lane for good and nothing reported it. The
+       underrun and overrun counters after release could never count.
+     - high
+     - Lanes keep marking beats at ``LANE_MARK_PERIOD`` and the ingress checks each mark
+       against its expected slot.
+     - ``unit-ingress``, ``dp_slip``
+   * - F-3
+     - A mask commit left the solver with R built from the old array. At
+       lambda = 1 - 2^-9 the beam stayed 16 to 22 dB below the optimum for a long time.
+     - high
+     - Mask and calibration commits restart the solver and keep the applied weights until
+       the first post after the restart.
+     - ``adp_mask``, ``adp_calrestart``
+   * - F-4
+     - Passes after pass 0 of a problem could be issued before its first pass 0 after
+       reset, read a delay-RAM entry that was never written and write a row from it.
+     - medium
+     - A problem's later passes act only after its own pass 0 since reset.
+     - ``unit-qrd`` (reset released at ten phases of the round), the solver checker in
+       every top-level test
