@@ -1,8 +1,6 @@
 // Adaptive restart test helpers
 
 virtual class adp_restart_base extends adp_base;
-  localparam bit [11:0] REG_AUX_CHANGED = 12'h05C;
-
   // Auxiliary beams selected by each user beam
   bit [31:0] aux_sel[MAX_USER];
 

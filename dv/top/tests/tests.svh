@@ -62,3 +62,12 @@
 `include "adp_combo.svh"
 `include "adp_fastrestart.svh"
 `include "adp_soak.svh"
+
+// Reset, register map, power meter and lane slip tests
+`include "dp_lane_base.svh"
+`include "dp_slip.svh"
+`include "dp_markgap.svh"
+`include "ctl_map.svh"
+`include "ctl_regs2.svh"
+`include "dp_reset_busy.svh"
+`include "ctl_power.svh"

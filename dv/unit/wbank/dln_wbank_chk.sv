@@ -11,7 +11,7 @@ module dln_wbank_chk
     localparam int unsigned BEAM_W  = $clog2(N_BEAM),
     localparam int unsigned GROUP_W = 3,
     localparam int unsigned ROW_W   = 32 * N_ELEM,
-    localparam int unsigned ENTRY_W = 2 * N_TGT + TIME_W + GEN_W + EPOCH_W + 1
+    localparam int unsigned ENTRY_W = 2 * N_TGT + TIME_W + GEN_W + EPOCH_W + N_AUX + 1
 ) (
     input logic clk_i,
     input logic rst_ni,

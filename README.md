@@ -100,17 +100,16 @@ an earlier run without that step.
 
 ## Known issues
 
-- Masking an element while a beam's canceller is converged lowers that beam's SINR by 16 to
-  22 dB until the next post (up to 64 rounds), because mask commits do not reset
-  adaptation (`make top TEST=adp_mask`).
+- Masking an element while a beam's canceller is converged lowers that beam's SINR by about
+  17 dB until the first post after the solver's restart (up to 114 rounds), because the
+  canceller keeps the weights solved for the old array until then. `adp_mask` fails: it
+  still expects a mask commit to restart nothing (no missed post, no held subband, a float
+  RLS reference that is not restarted), and it runs at a forgetting shift of 6.
 - The 3 dB SINR target is met with users at about 11 dB in-band SNR. With a user at about
   27 dB the block, like a float RLS, ends about 15 dB below the optimum after 256 updates.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
   but cannot drain the backlog while the stream runs; stalls totalling more than 48 cycles
   lose a block (counted and flagged).
-- `ctl_regs` (both builds) still checks `LANE_MARK_PERIOD` (0x058) and, in the large
-  build, `MISSED_MARKS` (0x400, 0x40C) as unmapped addresses, which the register map now
-  assigns, so it fails on the accesses to those addresses until its list of holes is updated.
 - The block does not yet restart adaptation at mask and calibration commits, and has no
   `AUX_CHANGED` register, so `adp_mask`, `adp_calrestart`, `adp_repoint_aux`, `adp_combo`,
   `adp_fastrestart` and `adp_soak` fail in both builds. With the restart built, an element
