@@ -100,22 +100,21 @@ an earlier run without that step.
 
 ## Known issues
 
-- Masking an element while a beam's canceller is converged lowers that beam's SINR by about
-  17 dB until the first post after the solver's restart (up to 114 rounds), because the
-  canceller keeps the weights solved for the old array until then. `adp_mask` fails: it
-  still expects a mask commit to restart nothing (no missed post, no held subband, a float
-  RLS reference that is not restarted), and it runs at a forgetting shift of 6.
+- Masking an element while a beam's canceller is converged lowers that beam's SINR by 17 to
+  22 dB (large build) and 25 to 27 dB (small build) until the first post after the solver's
+  restart (up to 114 rounds), because the canceller keeps the weights solved for the old
+  array until then (`make top TEST=adp_mask`).
 - The 3 dB SINR target is met with users at about 11 dB in-band SNR. With a user at about
   27 dB the block, like a float RLS, ends about 15 dB below the optimum after 256 updates.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
   but cannot drain the backlog while the stream runs; stalls totalling more than 48 cycles
   lose a block (counted and flagged).
-- The block does not yet restart adaptation at mask and calibration commits, and has no
-  `AUX_CHANGED` register, so `adp_mask`, `adp_calrestart`, `adp_repoint_aux`, `adp_combo`,
-  `adp_fastrestart` and `adp_soak` fail in both builds. With the restart built, an element
-  masked with the blocking weights left unchanged still ends 3.3 to 5.0 dB (in band) below
-  the optimum for the masked array after 256 updates, as a float RLS does, because the
-  auxiliary beams no longer null the users and the restarted solver cancels part of them.
+- An element masked with the auxiliary (blocking) weights left unchanged ends 3.3 to 4.1 dB
+  (large build, in band) and 4.8 to 5.0 dB (small build, in band) below the optimum for
+  the masked array at the last post within 256 updates, because the auxiliary beams no
+  longer null the users and the restarted solver cancels part of them. A float RLS and the
+  Wiener solution with the user present end as far below, so `adp_mask` fails in both
+  builds.
 - Not built yet: coverage, formal proofs, the mutant table and
   run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
   the large build only.
