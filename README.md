@@ -101,7 +101,7 @@ an earlier run without that step.
 ## Known issues
 
 - Masking an element while a beam's canceller is converged lowers that beam's SINR by 17 to
-  22 dB (large build) and 25 to 27 dB (small build) until the first post after the solver's
+  22 dB (large build) and 25 to 28 dB (small build) until the first post after the solver's
   restart (up to 114 rounds), because the canceller keeps the weights solved for the old
   array until then (`make top TEST=adp_mask`).
 - The 3 dB SINR target is met with users at about 11 dB in-band SNR. With a user at about
