@@ -16,7 +16,7 @@ VL_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS   := $(sort $(basename $(notdir $(wildcard dv/top/tests/*.cfg))))
 
-.PHONY: all lint elab test unit top proto synth clean FORCE
+.PHONY: all lint elab test unit top proto synth formal clean FORCE
 
 CFG         ?= large
 TEST        ?= smoke
@@ -82,6 +82,10 @@ top:
 
 test:
 	bash scripts/run_tests.sh
+
+# SymbiYosys proofs at small sizes (dv/formal/<name>/<name>.sby)
+formal:
+	bash scripts/run_formal.sh
 
 clean:
 	rm -rf $(BUILD)

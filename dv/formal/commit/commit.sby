@@ -4,12 +4,12 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 2
 cover: mode cover
 cover: depth 30
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang dln_pkg.sv dln_commit_ctrl.sv dln_commit_formal.sv --top dln_commit_formal

@@ -28,56 +28,56 @@ module dln_commit_formal
   localparam int unsigned WIDE_TIME_W = TIME_W + 1;
   localparam int unsigned HALF_W = TIME_W / 2;
 
-  dln_code_e                           code;
-  dln_code_e                           cancel_code;
-  logic                                sync_cancel;
-  dln_timebase_t                       timebase;
-  logic                                sync_event;
-  logic          [  N_TGT-1:0]         applied_q;
-  logic          [  N_TGT-1:0]         pending;
-  logic          [  N_TGT-1:0]         accept;
-  dln_pend_t     [  N_TGT-1:0]         pend;
+  dln_code_e                                code;
+  dln_code_e                                cancel_code;
+  logic                                     sync_cancel;
+  dln_timebase_t                            timebase;
+  logic                                     sync_event;
+  logic          [  N_TGT-1:0]              applied_q;
+  logic          [  N_TGT-1:0]              pending;
+  logic          [  N_TGT-1:0]              accept;
+  dln_pend_t     [  N_TGT-1:0]              pend;
   logic          [  N_TGT-1:0][EPOCH_W-1:0] epoch;
-  logic          [ N_ELEM-1:0]         mask_next;
+  logic          [ N_ELEM-1:0]              mask_next;
 
   // Time base
-  logic                                started_q;
-  logic                                aligning_q;
-  logic          [  GEN_W-1:0]         gen_q;
-  logic          [ TIME_W-1:0]         now_q;
-  logic                                live;
-  logic                                running;
+  logic                                     started_q;
+  logic                                     aligning_q;
+  logic          [  GEN_W-1:0]              gen_q;
+  logic          [ TIME_W-1:0]              now_q;
+  logic                                     live;
+  logic                                     running;
 
   // Request history
-  logic          [ TIME_W-1:0]         time_prev_q;
-  logic          [        1:0]         time_steady_q;
-  logic          [  N_TGT-1:0]         pending_prev_q;
-  logic          [  N_TGT-1:0]         accept_prev_q;
-  logic          [ N_ELEM-1:0]         mask_prev_q;
-  logic                                mask_accept_prev_q;
-  logic          [  N_TGT-1:0]         applied_prev_q;
+  logic          [ TIME_W-1:0]              time_prev_q;
+  logic          [        1:0]              time_steady_q;
+  logic          [  N_TGT-1:0]              pending_prev_q;
+  logic          [  N_TGT-1:0]              accept_prev_q;
+  logic          [ N_ELEM-1:0]              mask_prev_q;
+  logic                                     mask_accept_prev_q;
+  logic          [  N_TGT-1:0]              applied_prev_q;
   logic          [  N_TGT-1:0][EPOCH_W-1:0] epoch_prev_q;
-  logic          [  N_TGT-1:0]         cancel_ok_prev_q;
-  logic          [N_ENTRY-1:0][N_TGT-1:0] targets_prev_q;
-  logic          [N_ENTRY-1:0]         alloc_prev_q;
+  logic          [  N_TGT-1:0]              cancel_ok_prev_q;
+  logic          [N_ENTRY-1:0][  N_TGT-1:0] targets_prev_q;
+  logic          [N_ENTRY-1:0]              alloc_prev_q;
 
   // Trackers, one per target
-  logic          [  N_TGT-1:0]         track_q;
-  logic          [  N_TGT-1:0][N_TGT-1:0] track_group_q;
+  logic          [  N_TGT-1:0]              track_q;
+  logic          [  N_TGT-1:0][  N_TGT-1:0] track_group_q;
   logic          [  N_TGT-1:0][ TIME_W-1:0] track_time_q;
   logic          [  N_TGT-1:0][  GEN_W-1:0] track_gen_q;
   logic          [  N_TGT-1:0][EPOCH_W-1:0] track_epoch_q;
-  logic          [  N_TGT-1:0]         track_reached_q;
-  logic          [  N_TGT-1:0]         track_removed_q;
-  logic          [  N_TGT-1:0]         track_done_q;
-  logic          [  N_TGT-1:0]         reached;
-  logic          [  N_TGT-1:0]         removed;
+  logic          [  N_TGT-1:0]              track_reached_q;
+  logic          [  N_TGT-1:0]              track_removed_q;
+  logic          [  N_TGT-1:0]              track_done_q;
+  logic          [  N_TGT-1:0]              reached;
+  logic          [  N_TGT-1:0]              removed;
 
-  logic          [   HALF_W:0]         lead_lo;
-  logic          [   HALF_W:0]         lead_hi;
-  logic                                entries_disjoint;
-  logic                                entries_whole;
-  logic                                started_check_q = 1'b0;
+  logic          [   HALF_W:0]              lead_lo;
+  logic          [   HALF_W:0]              lead_hi;
+  logic                                     entries_disjoint;
+  logic                                     entries_whole;
+  logic                                     started_check_q = 1'b0;
 
   // Start in reset
   always_ff @(posedge clk_i) begin
@@ -282,7 +282,8 @@ module dln_commit_formal
       a_epoch_by_apply : assert (epoch == epoch_prev_q || applied_prev_q != '0);
 
       // An accepted commit lies ahead by the lead and is shown unchanged until it applies
-      a_accept_ahead : assert (accept == '0 ||
+      a_accept_ahead :
+      assert (accept == '0 ||
           (running && commit_time[SLOT_W-1:0] == '0 &&
            {1'b0, commit_time} >= {1'b0, now_q} + WIDE_TIME_W'(COMMIT_MIN_LEAD)));
       a_accept_free : assert ((accept & (pending | loader_open)) == '0);
@@ -296,14 +297,15 @@ module dln_commit_formal
     always_comb begin
       if (rst_ni) begin
         // Pending view of a tracked commit until it applies
-        a_view : assert (!track_q[t] ||
+        a_view :
+        assert (!track_q[t] ||
             (pending[t] && pend[t].valid && pend[t].time_at == track_time_q[t] &&
              pend[t].gen == track_gen_q[t] && pend[t].epoch == track_epoch_q[t]));
         a_view_tracked : assert (!pend[t].valid || track_q[t]);
 
         // Applied on frame T of its own generation, never later
-        a_never_late : assert (!track_q[t] ||
-            {1'b0, now_q} <= {1'b0, track_time_q[t]} + WIDE_TIME_W'(1));
+        a_never_late :
+        assert (!track_q[t] || {1'b0, now_q} <= {1'b0, track_time_q[t]} + WIDE_TIME_W'(1));
         a_epoch_taken : assert (!track_done_q[t] || epoch[t] == track_epoch_q[t]);
 
         // A removed commit leaves with its whole entry
@@ -319,8 +321,8 @@ module dln_commit_formal
   // Induction helpers
   always_comb begin
     if (rst_ni) begin
-      h_lead : assert (time_steady_q < 2'd2 ||
-          (u_dut.lead_lo_q == lead_lo && u_dut.lead_hi_q == lead_hi));
+      h_lead :
+      assert (time_steady_q < 2'd2 || (u_dut.lead_lo_q == lead_lo && u_dut.lead_hi_q == lead_hi));
       h_waiting : assert (u_dut.commit_waiting == track_q);
       h_idle : assert (started_q || (gen_q == '0 && track_q == '0));
     end
@@ -337,7 +339,8 @@ module dln_commit_formal
     for (genvar t = 0; t < N_TGT; t++) begin : g_target
       always_comb begin
         if (rst_ni) begin
-          h_entry : assert (!u_dut.entry_q[i].waiting[t] ||
+          h_entry :
+          assert (!u_dut.entry_q[i].waiting[t] ||
               (u_dut.entry_q[i].targets == track_group_q[t] &&
                u_dut.entry_q[i].time_at == track_time_q[t] &&
                u_dut.entry_q[i].gen == track_gen_q[t] &&
@@ -353,12 +356,11 @@ module dln_commit_formal
       if (rst_ni) begin
         h_track_gen : assert (!track_q[t] || (started_q && track_gen_q[t] == gen_q));
         h_track_slot : assert (!track_q[t] || track_time_q[t][SLOT_W-1:0] == '0);
-        h_track_reached : assert (!track_q[t] ||
-            track_reached_q[t] == (now_q > track_time_q[t]));
-        h_track_aligning : assert (!track_q[t] || !aligning_q ||
-            now_q == track_time_q[t] + TIME_W'(1));
-        h_track_applied : assert (!track_q[t] || now_q != track_time_q[t] + TIME_W'(1) ||
-            applied_q[t]);
+        h_track_reached : assert (!track_q[t] || track_reached_q[t] == (now_q > track_time_q[t]));
+        h_track_aligning :
+        assert (!track_q[t] || !aligning_q || now_q == track_time_q[t] + TIME_W'(1));
+        h_track_applied :
+        assert (!track_q[t] || now_q != track_time_q[t] + TIME_W'(1) || applied_q[t]);
       end
     end
   end
@@ -367,7 +369,7 @@ module dln_commit_formal
   always_comb begin
     if (rst_ni) begin
       c_cancel : cover (track_removed_q[0] && track_group_q[0][N_USER] && !sync_event);
-      c_sync_cancel : cover (sync_cancel && track_q[N_USER + 1]);
+      c_sync_cancel : cover (sync_cancel && track_q[N_USER+1]);
       c_refused_pending : cover (commit_req && code == CODE_PENDING);
     end
   end

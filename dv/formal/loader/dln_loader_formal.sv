@@ -221,17 +221,17 @@ module dln_loader_formal
       wait_q             <= '0;
     end else begin
       if (aw_fire) begin
-        outstanding_q      <= 1'b1;
-        burst_id_q         <= awid;
-        burst_targets_q    <= aw_targets;
-        burst_len_q        <= awlen;
-        burst_addr_q       <= awaddr;
+        outstanding_q <= 1'b1;
+        burst_id_q <= awid;
+        burst_targets_q <= aw_targets;
+        burst_len_q <= awlen;
+        burst_addr_q <= awaddr;
         burst_refused_q    <= !aw_present || !aw_form_ok ||
                               ((aw_targets & (commit_pending | commit_accept)) != '0);
         burst_bad_strobe_q <= 1'b0;
-        beats_q            <= '0;
-        last_seen_q        <= 1'b0;
-        wait_q             <= '0;
+        beats_q <= '0;
+        last_seen_q <= 1'b0;
+        wait_q <= '0;
       end
       if (w_fire) begin
         beats_q <= beats_q + LEN_W'(1);
@@ -285,14 +285,16 @@ module dln_loader_formal
 
       // Writes only from an accepted burst, after its last beat, into its own target
       a_write_accepted : assert (!wr_en || (outstanding_q && last_seen_q && !refused && !bvalid));
-      a_write_target : assert (!wr_en ||
+      a_write_target :
+      assert (!wr_en ||
           (wr_cal == burst_targets_q[TGT_CAL] &&
            (burst_targets_q[TGT_CAL] ||
             (burst_targets_q[TGT_AUX] ? (32'(wr_beam) >= N_USER) :
                                         burst_targets_q[wr_beam]))));
 
       // Response within the drain of the burst after its last beat
-      a_response_bound : assert (!last_seen_q || bvalid || !outstanding_q ||
+      a_response_bound :
+      assert (!last_seen_q || bvalid || !outstanding_q ||
           wait_q <= LEN_W'(burst_len_q) + LEN_W'(2));
     end
   end
@@ -303,29 +305,39 @@ module dln_loader_formal
       h_state : assert (u_dut.state_q <= ST_RESP);
       h_outstanding : assert (outstanding_q == (u_dut.state_q != ST_IDLE));
       h_len : assert (!outstanding_q || u_dut.len_q == burst_len_q);
-      h_addr : assert (!outstanding_q ||
-          (u_dut.addr_q == burst_addr_q && burst_targets_q == targets_of(burst_addr_q)));
-      h_kind : assert (!outstanding_q ||
+      h_addr :
+      assert (!outstanding_q || (u_dut.addr_q == burst_addr_q && burst_targets_q == targets_of(
+          burst_addr_q
+      )));
+      h_kind :
+      assert (!outstanding_q ||
           (u_dut.kind_q == KIND_CAL) == burst_targets_q[TGT_CAL] &&
           (u_dut.kind_q == KIND_AUX) == burst_targets_q[TGT_AUX] &&
           (u_dut.kind_q == KIND_NONE) == (burst_targets_q == '0));
       h_id : assert (!outstanding_q || u_dut.id_q == burst_id_q);
-      h_data : assert (u_dut.state_q != ST_DATA ||
+      h_data :
+      assert (u_dut.state_q != ST_DATA ||
           (!last_seen_q && LEN_W'(u_dut.beat_q) == beats_q && beats_q <= LEN_W'(burst_len_q) &&
            u_dut.strobe_bad_q == burst_bad_strobe_q));
-      h_drain : assert (u_dut.state_q != ST_DRAIN ||
+      h_drain :
+      assert (u_dut.state_q != ST_DRAIN ||
           (last_seen_q && !refused && u_dut.resp_q == AXI_RESP_OKAY && LEN_W'(u_dut.beat_q) == wait_q &&
            u_dut.beat_q <= burst_len_q));
-      h_flush : assert (u_dut.state_q != ST_FLUSH ||
+      h_flush :
+      assert (u_dut.state_q != ST_FLUSH ||
           (last_seen_q && !refused && u_dut.resp_q == AXI_RESP_OKAY &&
            wait_q == LEN_W'(burst_len_q) + LEN_W'(1)));
-      h_resp : assert (u_dut.state_q != ST_RESP ||
+      h_resp :
+      assert (u_dut.state_q != ST_RESP ||
           (last_seen_q && (u_dut.resp_q == AXI_RESP_OKAY) == !refused && u_dut.resp_q != 2'b01));
-      h_checks : assert (!outstanding_q ||
+      h_checks :
+      assert (!outstanding_q ||
           ((u_dut.pending_hit_q || u_dut.form_error || u_dut.decode_error) == burst_refused_q));
-      h_drain_p1 : assert (!u_dut.drain_p1 ||
+      h_drain_p1 :
+      assert (!u_dut.drain_p1 ||
           ((u_dut.state_q == ST_DRAIN || u_dut.state_q == ST_FLUSH) && !refused));
-      h_refused : assert (!outstanding_q || u_dut.state_q == ST_RESP || u_dut.state_q == ST_DRAIN ||
+      h_refused :
+      assert (!outstanding_q || u_dut.state_q == ST_RESP || u_dut.state_q == ST_DRAIN ||
           u_dut.state_q == ST_FLUSH || u_dut.state_q == ST_DATA);
     end
   end
@@ -333,7 +345,8 @@ module dln_loader_formal
   // Reachability
   always_comb begin
     if (rst_ni) begin
-      c_written : cover (wr_en && bvalid == 1'b0 && burst_len_q == 8'd2 && burst_targets_q[TGT_AUX]);
+      c_written :
+      cover (wr_en && bvalid == 1'b0 && burst_len_q == 8'd2 && burst_targets_q[TGT_AUX]);
       c_refused : cover (bvalid && bresp == AXI_RESP_SLVERR && burst_len_q == 8'd1);
       c_decerr : cover (bvalid && bresp == AXI_RESP_DECERR);
       c_ok : cover (bvalid && bresp == AXI_RESP_OKAY && burst_len_q == 8'd3);

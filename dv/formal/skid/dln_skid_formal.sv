@@ -102,7 +102,7 @@ module dln_skid_formal
 
   // Track one beat from its write to its delivery
   assign beat_take = beat_valid & arm_beat & ~beat_armed_q;
-  assign beat_out  = beat_armed_q & handshake & (beat_ahead_q == '0);
+  assign beat_out = beat_armed_q & handshake & (beat_ahead_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,32 +174,39 @@ module dln_skid_formal
       // Tracked beat stays inside and leaves in order with its data
       a_beat_inside : assert (!beat_armed_q || beat_ahead_q < held_q);
       a_beat_data : assert (!beat_out || tdata == beat_data_q);
-      a_beat_wait : assert (!beat_armed_q ||
+      a_beat_wait :
+      assert (!beat_armed_q ||
           beat_wait_q + beat_ahead_q + COUNT_W'(!tvalid) <= COUNT_W'(SKID_DEPTH));
 
       // Tracked block leaves whole with its own sideband
       a_block_inside : assert (!block_armed_q || block_ahead_q < owed_q + held_q);
       a_block_time : assert (!block_out || tuser.time_at == {block_q.tag_hi, block_beat_q});
-      a_block_fields : assert (!block_out ||
+      a_block_fields :
+      assert (!block_out ||
           {tuser.epoch, tuser.trans, tuser.disc} == {block_q.epoch, block_q.trans, block_q.disc});
       a_block_last : assert (!block_out || tlast == (block_beat_q == SLOT_W'(HOP - 1)));
 
       // Induction helpers: counts against the pointers, the tracked beat and block in place
       h_owed : assert (owed_q == COUNT_W'(ptr_owed));
       h_held : assert (held_q == COUNT_W'(ptr_held) + COUNT_W'(tvalid));
-      h_beat_pos : assert (!beat_armed_q ||
+      h_beat_pos :
+      assert (!beat_armed_q ||
           (beat_dist < PTR_W'(SKID_DEPTH) && beat_ahead_q == COUNT_W'(beat_dist) + COUNT_W'(tvalid)) ||
           (beat_dist == '1 && beat_ahead_q == '0 && tvalid));
-      h_beat_ram : assert (!beat_armed_q || beat_dist >= PTR_W'(SKID_DEPTH) ||
+      h_beat_ram :
+      assert (!beat_armed_q || beat_dist >= PTR_W'(SKID_DEPTH) ||
           u_dut.u_beat_ram.mem_q[beat_ptr_q[SKID_ADDR_W-1:0]] == beat_data_q);
       h_beat_reg : assert (!beat_armed_q || beat_dist != '1 || tdata == beat_data_q);
-      h_block_pos : assert (!block_armed_q ||
+      h_block_pos :
+      assert (!block_armed_q ||
           (block_dist < PTR_W'(SKID_DEPTH) && block_ahead_q == COUNT_W'(block_dist) + COUNT_W'(tvalid)) ||
           (block_dist == '1 && block_ahead_q == '0 && tvalid));
       h_block_ahead : assert (!block_armed_q || block_beat_q == '0 || block_ahead_q == '0);
-      h_block_side : assert (!block_armed_q || (block_dist == '1 && block_beat_q == SLOT_W'(HOP - 1)) ||
+      h_block_side :
+      assert (!block_armed_q || (block_dist == '1 && block_beat_q == SLOT_W'(HOP - 1)) ||
           u_dut.blk_q[block_ptr_q[SKID_BLK_W-1:0]] == block_q);
-      h_block_reg : assert (!block_armed_q || block_dist != '1 ||
+      h_block_reg :
+      assert (!block_armed_q || block_dist != '1 ||
           (tuser.time_at == {block_q.tag_hi, block_beat_q} &&
            {tuser.epoch, tuser.trans, tuser.disc} == {block_q.epoch, block_q.trans, block_q.disc} &&
            tlast == (block_beat_q == SLOT_W'(HOP - 1))));

@@ -25,21 +25,21 @@ module dln_snap_formal
   localparam int unsigned PASS_GAP = QRD_N_SLOT;
   localparam int unsigned GAP_W = $clog2(PASS_GAP) + 1;
 
-  dln_qrd_issue_t              issue;
-  logic           [N_USER-1:0] restart;
-  logic           [N_USER-1:0] skip_count;
+  dln_qrd_issue_t                             issue;
+  logic           [               N_USER-1:0] restart;
+  logic           [               N_USER-1:0] skip_count;
 
-  logic [QRD_PROB_W-1:0] pick_q;
-  logic                  hit;
-  logic                  seen_q;
-  logic [     GAP_W-1:0] gap_q;
-  logic [QRD_PASS_W-1:0] last_pass_q;
-  logic [    N_USER-1:0] restart_q;
-  logic [           1:0] age_q;
-  logic [QRD_PASS_W+QRD_PROB_W-1:0] slot_now;
-  logic [QRD_PASS_W+QRD_PROB_W-1:0] slot_since;
+  logic           [           QRD_PROB_W-1:0] pick_q;
+  logic                                       hit;
+  logic                                       seen_q;
+  logic           [                GAP_W-1:0] gap_q;
+  logic           [           QRD_PASS_W-1:0] last_pass_q;
+  logic           [               N_USER-1:0] restart_q;
+  logic           [                      1:0] age_q;
+  logic           [QRD_PASS_W+QRD_PROB_W-1:0] slot_now;
+  logic           [QRD_PASS_W+QRD_PROB_W-1:0] slot_since;
 
-  logic                  started_q = 1'b0;
+  logic                                       started_q = 1'b0;
 
   // Start in reset. The chosen problem has no reset, so the solver picks any value and keeps it.
   always_ff @(posedge clk_i) begin
@@ -115,7 +115,8 @@ module dln_snap_formal
     always_comb begin
       if (rst_ni) begin
         // A restart pulse sits right before the beam's first pass-0 issue
-        a_restart_first : assert (!restart_q[u] ||
+        a_restart_first :
+        assert (!restart_q[u] ||
             (issue.valid && issue.pass == '0 && 32'(issue.problem) == u * N_SUB));
       end
     end
@@ -127,11 +128,14 @@ module dln_snap_formal
 
   always_comb begin
     if (rst_ni) begin
-      h_settled : assert (age_q != 2'd3 ||
+      h_settled :
+      assert (age_q != 2'd3 ||
           ({issue.pass, issue.problem} == slot_now && issue.valid == (32'(issue.problem) < N_PROB)));
-      h_young : assert (age_q == 2'd3 ||
+      h_young :
+      assert (age_q == 2'd3 ||
           (!issue.valid && !seen_q && u_dut.issue_count_q == (QRD_PASS_W + QRD_PROB_W)'(3 + age_q)));
-      h_gap : assert (!seen_q || (32'(gap_q) == 32'(slot_since) && slot_since != '0 && slot_since <= 10'd128));
+      h_gap :
+      assert (!seen_q || (32'(gap_q) == 32'(slot_since) && slot_since != '0 && slot_since <= 10'd128));
     end
   end
 

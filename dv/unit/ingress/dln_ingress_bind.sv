@@ -21,7 +21,8 @@ bind dln_ingress dln_ingress_chk #(
 );
 
 bind dln_ingress_lane dln_ingress_lane_chk #(
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .FIFO_DEPTH(FIFO_DEPTH),
+    .ENTRY_W   (ENTRY_W)
 ) u_lane_chk (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
@@ -35,6 +36,8 @@ bind dln_ingress_lane dln_ingress_lane_chk #(
     .fifo_rd               (fifo_rd),
     .fifo_full             (fifo_full),
     .fifo_empty            (fifo_empty),
+    .fifo_wr_entry         (fifo_wr_entry),
+    .fifo_rd_entry_p0      (fifo_rd_entry_p0),
     .lane_align_overrun    (lane_align_overrun),
     .underrun_p0           (underrun_p0),
     .lane_wbank_underrun_p0(lane_wbank_underrun_p0)

@@ -1,7 +1,9 @@
 // Lane deskew FIFO checker
 
 module dln_ingress_lane_chk #(
-    parameter int unsigned FIFO_DEPTH = 32
+    parameter  int unsigned FIFO_DEPTH = 32,
+    parameter  int unsigned ENTRY_W    = 33,
+    localparam int unsigned ADDR_W     = $clog2(FIFO_DEPTH)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,6 +17,8 @@ module dln_ingress_lane_chk #(
     input logic fifo_rd,
     input logic fifo_full,
     input logic fifo_empty,
+    input logic [ENTRY_W-1:0] fifo_wr_entry,
+    input logic [ENTRY_W-1:0] fifo_rd_entry_p0,
     input logic lane_align_overrun,
     input logic underrun_p0,
     input logic lane_wbank_underrun_p0
@@ -23,6 +27,14 @@ module dln_ingress_lane_chk #(
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1) + 1;
 
   logic [LEVEL_W-1:0] level_q;
+  logic               push;
+  logic               pop;
+  logic               track_take;
+  logic               track_leave;
+  logic               track_q;
+  logic [LEVEL_W-1:0] track_ahead_q;
+  logic [ENTRY_W-1:0] track_entry_q;
+  logic               track_check_q;
 
   // Keep an independent fill level
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -34,6 +46,41 @@ module dln_ingress_lane_chk #(
       level_q <= level_q + LEVEL_W'(fifo_wr) - LEVEL_W'(fifo_rd);
     end
   end
+
+  // Track one entry at a time from its write to the read that returns it
+  assign push = fifo_wr & ~align_lane_flush;
+  assign pop = fifo_rd & ~align_lane_flush;
+  assign track_take = push & ~track_q;
+  assign track_leave = track_q & pop & (track_ahead_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q       <= 1'b0;
+      track_ahead_q <= '0;
+      track_entry_q <= '0;
+      track_check_q <= 1'b0;
+    end else begin
+      track_check_q <= track_leave;
+      if (align_lane_flush) begin
+        track_q <= 1'b0;
+      end else if (track_take) begin
+        track_q       <= 1'b1;
+        track_ahead_q <= level_q - LEVEL_W'(pop);
+        track_entry_q <= fifo_wr_entry;
+      end else if (track_leave) begin
+        track_q <= 1'b0;
+      end else if (track_q && pop) begin
+        track_ahead_q <= track_ahead_q - LEVEL_W'(1'b1);
+      end
+    end
+  end
+
+  // Check that the tracked entry stays inside and comes out in order with its data
+  a_entry_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) track_q |-> track_ahead_q < level_q);
+  a_entry_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      track_check_q |-> fifo_rd_entry_p0 == track_entry_q);
 
   // Check the level against the FIFO flags
   a_level_bound :

@@ -19,6 +19,9 @@ bind dln_sfb_chan dln_sfb_chk u_chk (
     .rd_ptr    (u_skid.rd_ptr_q),
     .resv_ptr  (u_skid.resv_ptr_q),
     .beat_valid(beat_valid),
+    .beat_data (ola_data),
+    .admit_blk (admit_blk),
+    .room      (room),
     .admit_out (admit_dly_q[ADMIT_DLY-1]),
     .out_slot  (ola_slot)
 );

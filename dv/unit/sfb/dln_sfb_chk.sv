@@ -23,21 +23,42 @@ module dln_sfb_chk
     input logic drop_out,
 
     // Skid buffer
-    input logic [SKID_ADDR_W:0] level,
-    input logic [SKID_ADDR_W:0] wr_ptr,
-    input logic [SKID_ADDR_W:0] rd_ptr,
-    input logic [ SKID_BLK_W:0] resv_ptr,
-    input logic                 beat_valid,
-    input logic                 admit_out,
-    input logic [   SLOT_W-1:0] out_slot
+    input logic         [SKID_ADDR_W:0] level,
+    input logic         [SKID_ADDR_W:0] wr_ptr,
+    input logic         [SKID_ADDR_W:0] rd_ptr,
+    input logic         [ SKID_BLK_W:0] resv_ptr,
+    input logic                         beat_valid,
+    input dln_cpx_t                     beat_data,
+    input dln_sfb_blk_t                 admit_blk,
+    input logic                         room,
+    input logic                         admit_out,
+    input logic         [   SLOT_W-1:0] out_slot
 );
 
   localparam int unsigned PTR_W = SKID_ADDR_W + 1;
+  localparam int unsigned COUNT_W = SKID_ADDR_W + 2;
 
-  logic [ PTR_W-1:0] written;
-  logic [ PTR_W-1:0] unwritten;
-  logic              in_block_q;
-  logic [TIME_W-1:0] last_time_q;
+  logic         [      PTR_W-1:0] written;
+  logic         [      PTR_W-1:0] unwritten;
+  logic                           in_block_q;
+  logic         [     TIME_W-1:0] last_time_q;
+
+  logic                           handshake;
+  logic         [    COUNT_W-1:0] owed_q;
+  logic         [    COUNT_W-1:0] held_q;
+  logic         [    COUNT_W-1:0] unread;
+  logic                           beat_q;
+  logic         [    COUNT_W-1:0] beat_ahead_q;
+  logic         [BEAM_DATA_W-1:0] beat_data_q;
+  logic         [    COUNT_W-1:0] beat_wait_q;
+  logic                           beat_take;
+  logic                           beat_out;
+  logic                           block_q;
+  logic         [    COUNT_W-1:0] block_ahead_q;
+  dln_sfb_blk_t                   block_blk_q;
+  logic         [     SLOT_W-1:0] block_beat_q;
+  logic                           block_take;
+  logic                           block_out;
 
   assign written   = wr_ptr - rd_ptr;
   assign unwritten = {resv_ptr, SLOT_W'(0)} - wr_ptr;
@@ -52,6 +73,111 @@ module dln_sfb_chk
       last_time_q <= tuser.time_at;
     end
   end
+
+  // Count reserved beats not yet written and written beats not yet delivered
+  assign handshake = tvalid & tready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      held_q <= '0;
+    end else begin
+      owed_q <= owed_q + (admit ? COUNT_W'(HOP) : '0) - COUNT_W'(beat_valid);
+      held_q <= held_q + COUNT_W'(beat_valid) - COUNT_W'(handshake);
+    end
+  end
+
+  assign unread = owed_q + held_q - COUNT_W'(tvalid);
+
+  // Track one beat at a time from its write to its delivery
+  assign beat_take = beat_valid & ~beat_q;
+  assign beat_out = beat_q & handshake & (beat_ahead_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q       <= 1'b0;
+      beat_ahead_q <= '0;
+      beat_data_q  <= '0;
+      beat_wait_q  <= '0;
+    end else if (beat_take) begin
+      beat_q       <= 1'b1;
+      beat_ahead_q <= held_q - COUNT_W'(handshake);
+      beat_data_q  <= beat_data;
+      beat_wait_q  <= '0;
+    end else if (beat_q) begin
+      if (beat_out) begin
+        beat_q <= 1'b0;
+      end else if (handshake) begin
+        beat_ahead_q <= beat_ahead_q - COUNT_W'(1'b1);
+      end
+      if (tready && !beat_out) begin
+        beat_wait_q <= beat_wait_q + COUNT_W'(1'b1);
+      end
+    end
+  end
+
+  // Track one block at a time from its admission to its last beat
+  assign block_take = admit & ~block_q;
+  assign block_out  = block_q & handshake & (block_ahead_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_q       <= 1'b0;
+      block_ahead_q <= '0;
+      block_blk_q   <= '0;
+      block_beat_q  <= '0;
+    end else if (block_take) begin
+      block_q       <= 1'b1;
+      block_ahead_q <= owed_q + held_q - COUNT_W'(handshake);
+      block_blk_q   <= admit_blk;
+      block_beat_q  <= '0;
+    end else if (block_out) begin
+      block_beat_q <= block_beat_q + SLOT_W'(1'b1);
+      if (block_beat_q == SLOT_W'(HOP - 1)) begin
+        block_q <= 1'b0;
+      end
+    end else if (block_q && handshake) begin
+      block_ahead_q <= block_ahead_q - COUNT_W'(1'b1);
+    end
+  end
+
+  // Skid buffer levels against independent counts
+  a_unread_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unread <= COUNT_W'(SKID_DEPTH));
+
+  a_room_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      room == (unread <= COUNT_W'(SKID_DEPTH - HOP)));
+
+  // Tracked beat stays inside, leaves in order with its data, and waits for at most
+  // SKID_DEPTH cycles with the modem ready
+  a_beat_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_q |-> beat_ahead_q < held_q);
+
+  a_beat_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_out |-> tdata == beat_data_q);
+
+  a_beat_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_q |-> beat_wait_q + beat_ahead_q + COUNT_W'(!tvalid) <= COUNT_W'(SKID_DEPTH));
+
+  // Tracked block leaves whole with its own sideband
+  a_block_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      block_q |-> block_ahead_q < owed_q + held_q);
+
+  a_block_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      block_out |-> tuser.time_at == {block_blk_q.tag_hi, block_beat_q});
+
+  a_block_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      block_out |-> {tuser.epoch, tuser.trans, tuser.disc} ==
+      {block_blk_q.epoch, block_blk_q.trans, block_blk_q.disc});
+
+  a_block_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      block_out |-> tlast == (block_beat_q == SLOT_W'(HOP - 1)));
 
   // Skip the first edge: a reset that is low from time zero has had no edge to act on yet
   logic started_q = 1'b0;
