@@ -159,6 +159,105 @@ The adaptive checks in ``dv/py`` fit the weights the block applies from its outp
 compare the output SINR with the Wiener optimum per subband (computed without the desired
 user) and with a float exponentially weighted RLS run on the same snapshots.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal/<name>``. Each harness
+instantiates one unmodified RTL module at reduced parameters, drives its inputs freely within
+the rules that the module's neighbours keep, and states the properties as immediate
+assertions. Reset can be asserted in any cycle. Every proof is unbounded: it closes by
+k-induction at the depth given below, helped by invariants (the ``h_`` assertions) that tie
+the harness counters to the module's pointers and entries. A cover task per harness reaches a
+delivered tracked entry, a full buffer, a cancel or a second pass, so that the assertions are
+not vacuous. The target prints each task as it runs and a summary with its time, and it fails
+on a failed, undecided or timed-out task (400 s each, set by ``FORMAL_TIMEOUT``) and on a
+missing tool.
+
+Order and loss are proved with a tracked entry. The harness picks any entry as it is
+written, counts the entries ahead of it, and checks that the entry is still inside until that
+count reaches zero and then leaves with its own data. Because the pick is free, the proof
+covers every entry, and an entry lost, duplicated or reordered would shift the tracked one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Module and size
+     - Properties
+     - Depth
+     - Time
+   * - ``deskew``
+     - ``dln_deskew_fifo``, 32 entries of 33 bits (full size)
+     - Level within 0 to 32, full and empty flags equal to an independent count, a tracked
+       entry stays inside and is read out in order with its data
+     - 3
+     - 1 s
+   * - ``skid``
+     - ``dln_sfb_skid`` (full size, 64 beats)
+     - At most 64 beats unread, ``room`` exactly when at most 48 are, a tracked beat leaves in
+       order with its data, a tracked block leaves as 16 beats with its own time tag, epoch,
+       transition and discontinuity flags and ``tlast`` on beat 15, a written beat waits at
+       most 64 cycles with ``tready`` high before it is taken
+     - 3
+     - 56 s
+   * - ``commit``
+     - ``dln_commit_ctrl``, one user beam (four targets and four entries), two elements
+     - No two entries share a target, an entry's targets leave only together, no target
+       becomes pending and neither the mask shadow nor an epoch changes without an accepted
+       request or an applied commit, a refused request accepts nothing, an accepted commit
+       lies on a frame boundary at least ``COMMIT_MIN_LEAD`` ahead of a running time base,
+       each target shows its commit's time, generation and epoch unchanged until it applies,
+       no commit is still waiting once its own time base has passed T + 1, the epoch is taken
+       on the apply, a successful cancel removes every entry that it names, and a commit
+       removed by a cancel or a sync pulse leaves with its whole entry
+     - 2
+     - 26 s
+   * - ``loader``
+     - ``dln_axi_loader``, one user beam, one auxiliary beam, four elements
+     - One burst at a time, exactly one response per accepted burst with its ID and held
+       until taken, OKAY exactly when the burst passes an independent check of region,
+       form, pending target and strobes, the target open from address acceptance to the
+       response, table writes only from an accepted burst after its last beat and before
+       its response and only into its own target, the response at most ``AWLEN`` + 3 cycles
+       after the last beat
+     - 3
+     - 1 s
+   * - ``snap``
+     - ``dln_snap`` issue stream, two user beams, one auxiliary beam
+     - Consecutive passes of any one problem exactly 128 cycles apart and in pass order,
+       issues only for existing problems, skips only on pass 0, at most one restart pulse
+       per cycle and each right before its beam's first pass-0 issue
+     - 4
+     - 4 s
+
+The times are from one run of the whole target (171 s with the cover tasks) on a shared,
+heavily loaded machine. The harnesses assume what the neighbours guarantee. The deskew FIFO
+is never written full without a pop nor popped empty. The skid buffer admits a block only with
+``room`` and is written only with reserved beats, at any rate. The commit controller sees a
+commit time that has been steady for two cycles (the register file's wait state), never a
+commit and a cancel together, a time base below 2^63, and targets that apply on the sample
+whose time and generation match, as the ingress does. The loader sees an AXI master that holds
+its address and beats until they are taken, and a commit controller that never accepts a
+target with an open write.
+
+Each property also runs as a concurrent assertion in the unit checkers, in the unit and
+top-level tests: the deskew properties in ``dln_ingress_lane_chk``, the skid buffer's in
+``dln_sfb_chk``, the commit controller's and loader's in ``dln_wbank_chk`` and the issue
+schedule's in ``dln_snap_chk``. In simulation the tracker takes the next entry after the
+previous one has left, instead of a free pick. The beamformer applies beam and auxiliary
+commits by frame tag after its pipeline delay, so in simulation the check that a commit is
+never late is made for the calibration and mask targets only, and the beam targets rely on
+the top-level epoch checks.
+
+The proofs leave some things out. The commit cover task does not reach an applied commit,
+because T lies at least 64 samples ahead and a bounded search that deep is too slow, so the
+applied case is shown by the weight bank unit test. The skid buffer's admit-or-drop decision is
+combinational in ``dln_sfb_chan`` and is checked by its assertions in simulation, not proved.
+The solver's own use of the issue stream is not part of the ``snap`` proof.
+
+To run one proof by hand, for example the skid buffer, use
+``cd dv/formal/skid && sby -f -d ../../../build/formal/skid_prove skid.sby prove``.
+
 Planned cases
 -------------
 

@@ -6,5 +6,7 @@ bind dln_wbank dln_wbank_chk #(
     .N_AUX (N_AUX)
 ) u_chk (
     .*,
-    .commit_entries(u_commit.entry_q)
+    .commit_entries(u_commit.entry_q),
+    .commit_alloc  (u_commit.entry_alloc),
+    .commit_waiting(u_commit.commit_waiting)
 );

@@ -67,7 +67,22 @@ module dln_wbank_chk
     input logic [ N_TGT-1:0][ENTRY_W-1:0] commit_entries,
     input logic                           loader_tables_wr_en,
     input logic                           loader_tables_wr_cal,
-    input logic [BEAM_W-1:0]              loader_tables_wr_beam
+    input logic [BEAM_W-1:0]              loader_tables_wr_beam,
+
+    input logic                            regfile_commit_req,
+    input logic                            regfile_cancel_req,
+    input logic          [ N_TGT-1:0]      regfile_commit_targets,
+    input logic          [TIME_W-1:0]      regfile_commit_time,
+    input dln_code_e                       commit_regfile_code,
+    input dln_code_e                       commit_regfile_cancel_code,
+    input dln_timebase_t                   ingress_wbank_time,
+    input logic                            ingress_wbank_sync_event,
+    input logic          [ N_TGT-1:0]      target_commit_applied,
+    input dln_pend_t     [ N_TGT-1:0]      commit_pend,
+    input logic          [ N_TGT-1:0][7:0] commit_epoch,
+    input logic          [N_ELEM-1:0]      commit_mask_next,
+    input logic          [ N_TGT-1:0]      commit_alloc,
+    input logic          [ N_TGT-1:0]      commit_waiting
 );
 
   localparam int unsigned TGT_AUX = N_USER;
@@ -83,6 +98,67 @@ module dln_wbank_chk
   logic [5:0] sweep_q;
   logic       entries_disjoint;
   logic       write_target_pending;
+
+  localparam int unsigned TGT_MASK = N_USER + 2;
+  localparam int unsigned WIDE_TIME_W = TIME_W + 1;
+  localparam int unsigned SPAN_W = 13;
+
+  logic [   N_TGT-1:0] burst_targets_q;
+  logic                burst_refused_q;
+  logic [AXI_ID_W-1:0] burst_id_q;
+  logic [         8:0] burst_wait_q;
+  logic                burst_last_seen;
+  logic                burst_refused;
+  logic [   N_TGT-1:0] aw_targets;
+  logic                aw_form_ok;
+
+  // Decode the target region of an address
+  function automatic logic [N_TGT-1:0] targets_of(input logic [AXI_ADDR_W-1:0] address);
+    targets_of = '0;
+    if (address[16]) begin
+      targets_of[TGT_CAL] = (address[15:12] == '0);
+    end else if (address[15]) begin
+      targets_of[TGT_AUX] = (32'(address[14:12]) < N_AUX);
+    end else begin
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        targets_of[u] = (32'(address[14:12]) == u);
+      end
+    end
+  endfunction
+
+  // Judge the burst at its address: region, INCR of whole aligned beats inside 4 KiB, no pending target
+  assign aw_targets = targets_of(s_axi_awaddr);
+  assign aw_form_ok = (s_axi_awburst == 2'b01) && (s_axi_awsize == 3'd4) &&
+      (s_axi_awaddr[3:0] == '0) &&
+      ((SPAN_W'(s_axi_awaddr[11:0]) + (SPAN_W'(s_axi_awlen) + SPAN_W'(1)) * SPAN_W'(16)) <=
+       SPAN_W'(4096));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_targets_q <= '0;
+      burst_refused_q <= 1'b0;
+      burst_id_q      <= '0;
+      burst_wait_q    <= '0;
+    end else begin
+      if (s_axi_awvalid && s_axi_awready) begin
+        burst_targets_q <= aw_targets;
+        burst_id_q <= s_axi_awid;
+        burst_refused_q <= (aw_targets == '0) || !aw_form_ok ||
+            ((aw_targets & (commit_pending | commit_accept)) != '0);
+      end
+      if (s_axi_wvalid && s_axi_wready && (s_axi_wstrb != '1)) begin
+        burst_refused_q <= 1'b1;
+      end
+      if (s_axi_wvalid && s_axi_wready && (burst_beats_q == {1'b0, burst_len_q})) begin
+        burst_wait_q <= '0;
+      end else if (burst_last_seen && !s_axi_bvalid) begin
+        burst_wait_q <= burst_wait_q + 9'd1;
+      end
+    end
+  end
+
+  assign burst_last_seen = burst_open_q && (burst_beats_q == {1'b0, burst_len_q} + 9'd1);
+  assign burst_refused   = burst_refused_q;
 
   // Track the open write and read bursts
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -307,6 +383,103 @@ module dln_wbank_chk
     a_pend_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      wbank_comb_pend[i].valid |-> commit_pending[i]);
+  end
+
+  // Loader: target open from address to response, answer judged at the address and strobes,
+  // nothing written from a refused burst, response within the drain after the last beat
+  a_open_from_aw_to_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   loader_commit_open == (burst_open_q ? burst_targets_q : '0));
+  a_response_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s_axi_bvalid |-> (s_axi_bresp == AXI_RESP_OKAY) == !burst_refused);
+  a_response_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axi_bvalid |-> s_axi_bid == burst_id_q);
+  a_write_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   loader_tables_wr_en |-> burst_last_seen && !burst_refused && !s_axi_bvalid);
+  a_write_own_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   loader_tables_wr_en |-> loader_tables_wr_cal == burst_targets_q[TGT_CAL] &&
+                   (burst_targets_q[TGT_CAL] || (burst_targets_q[TGT_AUX] ?
+                   (32'(loader_tables_wr_beam) >= N_USER) : burst_targets_q[loader_tables_wr_beam])));
+  a_response_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   burst_last_seen && !s_axi_bvalid |-> burst_wait_q <= {1'b0, burst_len_q} + 9'd2);
+
+  // Commit controller: an entry leaves whole, nothing becomes pending or changes without an
+  // accepted request, an accepted commit lies ahead by the lead and is shown unchanged until it
+  // applies or is removed, and a successful cancel removes every entry it names
+  for (genvar i = 0; i < N_TGT; i++) begin : g_entry
+    a_entry_whole :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !commit_alloc[i] |=> commit_entries[i][ENTRY_W-1-:N_TGT] == $past(
+        commit_entries[i][ENTRY_W-1-:N_TGT]
+    ) || commit_entries[i][ENTRY_W-1-:N_TGT] == '0);
+  end
+
+  a_pending_by_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_pending & ~$past(
+      commit_pending | commit_accept
+  )) == '0);
+  a_refused_no_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   regfile_commit_req && commit_regfile_code != CODE_OK |-> commit_accept == '0);
+  a_mask_by_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_accept[TGT_MASK] |=> $stable(
+      commit_mask_next
+  ));
+  a_epoch_by_apply :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (target_commit_applied & commit_waiting) == '0 |=> $stable(
+      commit_epoch
+  ));
+  a_accept_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_accept != '0 |-> ingress_wbank_time.running &&
+                   !ingress_wbank_sync_event && regfile_commit_time[3:0] == '0 &&
+                   {1'b0, regfile_commit_time} >=
+                   {1'b0, ingress_wbank_time.now} + WIDE_TIME_W'(COMMIT_MIN_LEAD));
+  a_cancel_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   regfile_cancel_req && commit_regfile_cancel_code == CODE_CANCEL_OK |=>
+                   (commit_pending & $past(
+      regfile_commit_targets
+  )) == '0);
+
+  for (genvar t = 0; t < N_TGT; t++) begin : g_target
+    a_view_on_accept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     commit_accept[t] |=> commit_pend[t].valid && commit_pend[t].time_at == $past(
+        regfile_commit_time
+    ) && commit_pend[t].gen == $past(
+        ingress_wbank_time.gen
+    ));
+    a_view_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     commit_pend[t].valid |=> !commit_pend[t].valid || $stable(
+        commit_pend[t]
+    ));
+    a_view_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     commit_pend[t].valid && !target_commit_applied[t] && !regfile_cancel_req &&
+                     !ingress_wbank_sync_event |=> commit_pend[t].valid);
+    a_epoch_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     target_commit_applied[t] && commit_waiting[t] |=> commit_epoch[t] == $past(
+        commit_pend[t].epoch
+    ));
+  end
+
+  // Targets applied at the ingress switch on the sample with time T, so a running time base of
+  // the same generation never passes T + 1 with the commit still waiting
+  for (genvar t = TGT_CAL; t <= TGT_MASK; t++) begin : g_ingress_target
+    a_never_late :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     commit_pend[t].valid && ingress_wbank_time.running &&
+                     commit_pend[t].gen == ingress_wbank_time.gen |->
+                     {1'b0, ingress_wbank_time.now} <= {1'b0, commit_pend[t].time_at} +
+                     WIDE_TIME_W'(1));
   end
 
   // Skip the first edge: a reset that is low from time zero has had no edge to act on yet
