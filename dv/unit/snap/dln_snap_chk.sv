@@ -152,6 +152,70 @@ module dln_snap_chk
     capture_round_start_p0 |-> capture_frame_start_p0)
   else $error("snap: round started inside a frame");
 
+  // Follow the passes of every problem: consecutive passes exactly 128 cycles apart, in pass order
+  localparam int unsigned PASS_GAP = QRD_N_SLOT;
+  localparam int unsigned GAP_W = $clog2(PASS_GAP) + 1;
+
+  logic [     GAP_W-1:0] gap_q           [N_PROB];
+  logic [QRD_PASS_W-1:0] last_pass_q     [N_PROB];
+  logic [    N_PROB-1:0] seen_q;
+  logic                  gaps_bounded;
+  logic                  issue_seen;
+  logic [     GAP_W-1:0] issue_gap;
+  logic [QRD_PASS_W-1:0] issue_last_pass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+      for (int p = 0; p < N_PROB; p++) begin
+        gap_q[p]       <= '0;
+        last_pass_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < N_PROB; p++) begin
+        if (snap_qrd_issue.valid && 32'(snap_qrd_issue.problem) == p) begin
+          seen_q[p]      <= 1'b1;
+          gap_q[p]       <= GAP_W'(1);
+          last_pass_q[p] <= snap_qrd_issue.pass;
+        end else if (seen_q[p] && gap_q[p] != '1) begin
+          gap_q[p] <= gap_q[p] + GAP_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    gaps_bounded = 1'b1;
+    for (int p = 0; p < N_PROB; p++) begin
+      if (seen_q[p] && gap_q[p] > GAP_W'(PASS_GAP)) begin
+        gaps_bounded = 1'b0;
+      end
+    end
+    issue_seen      = 1'b0;
+    issue_gap       = '0;
+    issue_last_pass = '0;
+    if (32'(snap_qrd_issue.problem) < N_PROB) begin
+      issue_seen      = seen_q[snap_qrd_issue.problem[$clog2(N_PROB)-1:0]];
+      issue_gap       = gap_q[snap_qrd_issue.problem[$clog2(N_PROB)-1:0]];
+      issue_last_pass = last_pass_q[snap_qrd_issue.problem[$clog2(N_PROB)-1:0]];
+    end
+  end
+
+  a_gap_min :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snap_qrd_issue.valid && issue_seen |-> issue_gap >= GAP_W'(PASS_GAP))
+  else $error("snap: problem %0d revisited after %0d cycles", snap_qrd_issue.problem, issue_gap);
+
+  a_gap_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gaps_bounded)
+  else $error("snap: a problem waited more than %0d cycles for its next pass", PASS_GAP);
+
+  a_pass_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snap_qrd_issue.valid && issue_seen |-> snap_qrd_issue.pass == issue_last_pass + QRD_PASS_W'(1))
+  else
+    $error("snap: problem %0d pass %0d out of order", snap_qrd_issue.problem, snap_qrd_issue.pass);
+
   // Keep the schedule length in step with the solver round
   if (ROUND != 1024) begin : g_round_check
     $error("snap checker assumes a 1024-cycle round");
