@@ -194,11 +194,11 @@ discards beats until its next marked beat. After release a lane writes and pops 
 per cycle, so its FIFO level stays at the skew it was released with.
 
 After release, a cycle without a beat on an enabled lane is a gap. The lane writes a zero
-in that sample's slot, so the lane never slips in time, and counts the gap. A run of gaps
-that reaches ``LINK_DROP_CYCLES`` counts one link drop, and the lane goes on carrying
-zeros until beats return. An empty FIFO at a pop counts an underrun and yields a zero. A
-beat that arrives at a full FIFO counts an overrun and is dropped. Marked beats after
-release are ordinary beats.
+in that sample's slot and counts the gap, so a beat that is lost never moves the lane in
+time. A run of gaps that reaches ``LINK_DROP_CYCLES`` counts one link drop, and the lane
+goes on carrying zeros until beats return. A beat that comes late rather than never does
+move the lane, because its slot already holds a gap zero and every later beat lands one
+slot late. The slip check below detects this.
 
 A new pulse on ``sync_i`` while running realigns every lane. From the pulse the ingress
 emits zero samples. The frame in progress at the pulse is completed with zeros and keeps
@@ -211,6 +211,109 @@ Gaps and link drops are counted when the gap's slot is popped, and only while th
 base runs. A gap between a lane's marked beat and the release is therefore counted at the
 release. Before the first release ``TIME`` reads zero. During a realignment it keeps
 counting with ``STATUS.RUNNING`` low.
+
+Slip check
+~~~~~~~~~~
+
+The lane transport keeps marking beats after release, one every P samples, where P is
+the period set by ``LANE_MARK_PERIOD`` and sampled at each sync pulse. While P is 0 the
+check is off and nothing below is counted. Each enabled lane counts its FIFO writes from
+its own marked beat, and the entry written P writes after it is the lane's expected slot.
+Because every lane starts from the beat with time ``SYNC_TIME``, the expected slots of an
+in-time lane hold the samples with times ``SYNC_TIME + k P``. The check runs on every
+entry written from the release cycle until the next sync pulse. No expected slot can fall
+before the release, because a lane writes at most 33 entries before it and P is at least
+64.
+
+Each lane is in one of three states:
+
+* Met. The lane's last expected slot held a marked beat, or the lane has just taken a
+  marked beat as its new reference (at the release, or at a counted slip).
+* Missed. The last expected slot held a gap.
+* Owed. An expected slot held a real unmarked beat, and no marked beat has come since.
+
+A lane is met at the release. Each written entry is judged as follows, and the next
+expected slot is P writes after the last expected slot unless the table says the lane
+takes a new reference, in which case it is P writes after that marked beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry written
+     - Lane state
+     - Counted
+     - Next state
+   * - Marked beat in the expected slot
+     - any
+     - nothing
+     - met
+   * - Real unmarked beat in the expected slot
+     - any
+     - underrun
+     - owed
+   * - Gap in the expected slot
+     - met or missed
+     - missed mark
+     - missed
+   * - Gap in the expected slot
+     - owed
+     - missed mark
+     - owed
+   * - Marked beat outside the expected slot
+     - owed
+     - nothing
+     - met, new reference
+   * - Marked beat fewer than P/2 writes after the last expected slot
+     - missed
+     - underrun
+     - met, new reference
+   * - Any other marked beat outside the expected slot
+     - met or missed
+     - overrun
+     - met, new reference
+   * - Unmarked beat or gap outside the expected slot
+     - any
+     - nothing
+     - unchanged
+
+A marked beat that comes d samples late therefore counts one underrun, either at the
+expected slot (which then holds the real beat d samples before the mark) or, if that slot
+held a gap and d is less than P/2, at the marked beat itself. If that slot held a gap and
+d is P/2 or more, the marked beat counts as an overrun. A marked beat that comes early
+(the lane skipped samples) counts one overrun. Because the lane takes the
+counted marked beat as its new reference, every slip is counted once and a second slip
+is counted again. A gap in the expected slot decides nothing: the lane counts a missed
+mark and checks the next mark. An expected slot that holds a real unmarked beat counts
+one underrun every period until a marked beat comes.
+
+An underrun increments the lane's ``UNDERRUNS`` counter and an overrun its ``OVERRUNS``
+counter, and both set ``IRQ_STATUS.LANE_ERR``. A missed mark increments
+``MISSED_MARKS`` and sets no interrupt. All three are counted in the cycle in which the
+entry is written, which precedes the pop of its sample by the lane's FIFO level. After an
+underrun or overrun the lane keeps running with its samples off in time, and the block
+never realigns on its own, so firmware must re-sync.
+
+The following cases follow from these rules:
+
+* A marked beat that falls in a link drop is lost like every other beat of the drop. Each
+  expected slot inside the drop counts a missed mark, and the drop also counts its gaps
+  and its link drop. If the beats return in time, the next marked beat meets its slot. If
+  they return late, the late marked beat is counted as in the table.
+* A sync pulse stops the check in its own cycle. A marked beat or an expected slot in the
+  cycle of the pulse, or at any time until the next release, counts nothing (beats
+  accepted in the pulse cycle are discarded anyway). At the release every lane is met
+  again and its expected slots start from its new marked beat, with the period sampled
+  at the pulse.
+* A lane that is disabled in ``LANE_EN`` at the pulse is not checked and counts nothing. A
+  masked element is checked like any other, because the mask only zeroes its samples.
+* Marked beats written between a lane's own marked beat and the release are not checked.
+
+The period also protects the alignment. If a sync pulse falls between two lanes' copies
+of one marked beat, the late lane aligns on that beat while the other lanes wait for the
+next one. Because P is at least 64, the late lane's FIFO fills first, which counts an
+overrun, sets ``IRQ_STATUS.ALIGN_FAIL`` and restarts alignment on the next marks, so the
+lanes are never released one period apart. This needs the transport to mark beats at
+least 64 samples apart whenever marks are sent more than once.
 
 Sample time, frames and generations
 -----------------------------------
@@ -334,29 +437,116 @@ canceller weights for a beam every 64 rounds.
 * A snapshot from an invalid frame, or with a saturated main or selected auxiliary sample,
   is skipped, leaves the problem's state unchanged for that round and counts in
   ``SKIPS``. So does a snapshot that a problem lacks in a round, which happens only around
-  a reset of the block or a re-sync. Snapshots discarded while a beam waits for its
-  restart after an adapt reset are not counted.
+  a reset of the block or a re-sync. Snapshots discarded around a restart are
+  not counted (see Restarts).
 * The forgetting factor of beam ``u`` is ``1 - 2^-LAMBDA_SHIFT``, with ``LAMBDA_SHIFT``
   from 6 to 12 (other values are clamped).
 * Beam ``u`` posts in rounds ``16 u`` to ``16 u + 15`` of every 64, from two problems per
-  round. Every subband whose selected diagonal is at least ``R_FLOOR`` gets new weights,
-  the others are held and count in ``HELD``. The posted subbands switch together at a
-  frame start, and ``POSTS`` counts the post.
+  round. A subband gets new weights when every selected diagonal is at least ``R_FLOOR``
+  and its problem has applied at least 32 updates since its last restart, counting the
+  update of the round in which it is taken. A skipped snapshot is not an update. The other
+  subbands are held and count in ``HELD``. The posted subbands switch together at a frame
+  start, and ``POSTS`` counts the post.
 * A CORDIC overflow faults its problem, sets ``SOLVER_STATUS.FAULT`` and
   ``IRQ_STATUS.SOLVER_FAULT``, and counts in ``FAULTS``. A post window that saw a fault or
   a skipped snapshot of the beam does not post, so the beam's weights freeze until it is
   reset.
-* An adapt reset (``ADAPT_CTRL.RESET``) zeroes every canceller weight of the beam from the
-  reset frame on, so ``Y = B``, and restarts each problem from ``R = sqrt(delta) I`` and
-  ``z = 0`` with snapshots taken at or after the reset frame. The reset frame is the first
-  frame whose tag is at least ``TIME - 52`` in the large build (``TIME - 50`` in the small
-  build), with ``TIME`` the sample time of the cycle in which the write completes.
-  ``AUX_SEL`` and the fault are taken at the reset. A subband stays zeroed until it takes
-  a solution computed after the reset, and a post that has not switched by the reset
-  frame is dropped, though ``POSTS`` has counted it.
-* A commit that switches the auxiliary set resets, in the same way, every user beam whose
-  ``AUX_SEL`` is not empty when the switching frame starts. The switching frame is the
-  reset frame. Mask and calibration commits do not reset.
+* A restart returns every problem of a beam to ``R = sqrt(delta) I`` and ``z = 0``. Adapt
+  resets, auxiliary-set commits, calibration commits and mask commits restart beams, as
+  described in Restarts below.
+
+Restarts
+~~~~~~~~
+
+Each kind of restart acts on a restart frame. From that frame on, the beam's solver uses
+only snapshots of that frame and later ones, and the snapshots that the beam would have
+taken from the restart frame until its problems restart are discarded and not counted in
+``SKIPS``. The problems restart between one and three rounds after the restart frame, once
+a whole round of snapshots from the restart frame onward has been captured. When they
+restart, the beam's ``SOLVER_STATUS.FAULT`` clears, the solver takes the beam's
+``AUX_SEL``, and a post window of the beam in progress is aborted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Beams restarted
+     - Restart frame
+     - Canceller weights until the first post after the restart
+   * - Adapt reset (``ADAPT_CTRL.RESET``)
+     - The beam written
+     - The reset frame: the first frame whose tag is at least ``TIME - 52`` in the large
+       build (``TIME - 50`` in the small build), with ``TIME`` the sample time of the
+       cycle in which the write completes
+     - Zero from the restart frame on
+   * - Commit of the auxiliary set
+     - Every user beam whose ``AUX_SEL`` has a bit in common with the entry's
+       ``AUX_CHANGED``, with ``AUX_SEL`` taken when the switching frame starts
+     - The switching frame (tag ``T``)
+     - Zero from the restart frame on
+   * - Commit of the calibration bank or the mask
+     - Every user beam whose ``AUX_SEL`` is not empty when the restart frame starts
+     - Frame ``T / 16 + 15`` of the entry's generation (tag ``T + 240``)
+     - The weights in use before the restart
+
+After an adapt reset or an auxiliary-set restart, ``Y = B`` from the restart frame on, and
+each subband stays zeroed until it switches to a solution computed after the restart. A
+post that has not switched by the restart frame is dropped, though ``POSTS`` has counted
+it, and no post window that is open at the restart frame posts. After a calibration or mask restart nothing is zeroed. Every subband keeps the weights
+it had until the first post after the restart replaces them, and a subband held in that
+post keeps them longer.
+
+A beam that selects no auxiliary beam that the auxiliary commit changed keeps its solver
+state and its weights. Set ``AUX_CHANGED`` before each auxiliary commit to the auxiliary
+beams whose weights the commit really changes, so that a re-point of one beam does not
+restart the others. Its reset value (all ones) restarts every beam with a non-empty
+``AUX_SEL``, and a value of zero restarts none.
+
+Calibration and mask commits
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A calibration or mask commit changes the element samples from time ``T``, and each frame
+of the analysis bank mixes the samples of 16 frames. Frames ``T / 16`` to ``T / 16 + 14``
+at the beamformer output therefore hold samples from both sides of ``T``, and frame
+``T / 16 + 15`` is the first one made only from samples at ``T`` or later. Snapshots of
+frames ``T / 16`` to ``T / 16 + 14`` are skips for every user beam. They leave the problem
+state unchanged, are not counted in ``SKIPS``, and spoil a post window that receives one,
+like any other skip. A post window that receives no skipped snapshot posts as usual, even
+after ``T``, because it rests only on snapshots of frames before ``T / 16``.
+
+When a second calibration or mask commit of the same generation applies before the restart
+frame of the first, the skips run on from the first commit's frame ``T / 16`` and the beams
+restart once, at the restart frame of the second commit. Only frames of the commit's own
+generation count. If a re-sync ends the timeline before frame ``T / 16 + 15`` has left the
+beamformer, the commit restarts no beam, and the skips end with the timeline. In that case
+write ``ADAPT_CTRL.RESET`` for the adapting beams after the re-sync.
+
+Restart spacing
+^^^^^^^^^^^^^^^
+
+The first post after a restart comes from the first post window of the beam that starts
+after all 32 of its problems have restarted. A window that starts in round ``W`` solves
+subband ``k`` from the problem state after round ``W + k / 2`` (integer division), and a
+subband whose solution rests on fewer than 32 applied updates since the restart is held in
+the post. With no skipped snapshots, the beam switches to a post in which no subband is
+held for its update count between 48 and 114 rounds after its restart frame, depending on
+where the restart frame falls in the beam's 64-round post schedule.
+
+A beam therefore needs a restart spacing of 114 rounds (116,736 samples, about 253 us):
+its next restart request must take effect at least that long after the previous restart
+frame. The request takes effect at its restart frame for an adapt reset or an auxiliary
+restart, and at frame ``T / 16`` for a calibration or mask commit, where its skips begin.
+A restart that comes sooner can cost the beam its post, and a beam whose restarts always
+come sooner may never post. Until it posts again the beam keeps what it had:
+
+* the weights in use before the run of restarts, if every restart of the run came from a
+  calibration or mask commit, and
+* zero weights, from the first restart of the run that came from an adapt reset or an
+  auxiliary commit.
+
+When requests of different kinds restart a beam before its problems have restarted, the
+beam restarts once, from the last of the restart frames, and its weights are zero if any
+of the requests zeroes them.
 
 Power meter
 -----------
@@ -576,14 +766,18 @@ it:
 A refused request changes nothing except ``COMMIT_STATUS``, ``IRQ_STATUS.COMMIT_ERR`` and
 ``PSLVERR``, which is high on the refused write. An accepted request (code 0, ``OK``)
 becomes one pending entry. The entry keeps its targets, ``T``, the epoch, the current
-generation and, if it names the mask, a copy of ``MASK_SHADOW`` taken at acceptance, so
-later shadow writes affect only later commits.
+generation, a copy of ``MASK_SHADOW`` if it names the mask, and a copy of ``AUX_CHANGED``
+if it names the auxiliary set, both taken at acceptance, so later writes to these registers
+affect only later commits.
 
 A pending entry applies each of its targets at time ``T`` of its own generation:
 
 * The calibration bank and the mask switch at the ingress on the sample with time ``T``.
 * User beam weights and the auxiliary set switch at the beamformer on frame ``T``: every
   subband of that frame and later frames uses the new bank.
+* The switch of the auxiliary set restarts the user beams whose ``AUX_SEL`` meets the
+  entry's copy of ``AUX_CHANGED``, and a calibration or mask switch restarts every user
+  beam with a non-empty ``AUX_SEL`` at frame ``T / 16 + 15`` (see Restarts).
 
 As each target applies, its bank flips (its shadow becomes active and the old active
 becomes shadow) and its ``ACTIVE_EPOCH`` takes the entry's epoch. The entry stays pending
@@ -824,7 +1018,9 @@ Counters are 32-bit, saturate at all ones and clear on read.
      - RO
      - 0
      - 0 ``FAULT``: a problem of user beam ``u`` is faulted, cleared by the beam's
-       reset. 1 ``WAITING``: the beam's solver has restarted and has not posted since
+       reset. 1 ``WAITING``: the beam's solver has restarted and has not posted since.
+       It is set by an adapt reset, an auxiliary switch or any other restart of the
+       beam, and cleared by the beam's next post. A reset of the block clears it
    * - 0x100 + 4 b
      - ``COMB_SAT[b]``
      - RC
@@ -880,12 +1076,12 @@ Counters are 32-bit, saturate at all ones and clear on read.
      - ``UNDERRUNS[e]``
      - RC
      - 0
-     - Underruns on lane ``e``
+     - Late marked beats on lane ``e`` after release (see Slip check)
    * - 0x208 + 16 e
      - ``OVERRUNS[e]``
      - RC
      - 0
-     - Overruns on lane ``e``, before or after release
+     - Full FIFOs on lane ``e`` before release, and early marked beats after release
    * - 0x20C + 16 e
      - ``LINK_DROPS[e]``
      - RC

@@ -82,6 +82,7 @@ module dln_top
   logic           [    TIME_W-1:0]                                wbank_ingress_sync_time;
   logic           [    N_ELEM-1:0]                                wbank_ingress_lane_en;
   logic           [          15:0]                                wbank_ingress_link_drop_cycles;
+  logic           [          15:0]                                wbank_ingress_mark_period;
   dln_wgt_t       [           1:0][       N_ELEM-1:0]             wbank_ingress_cal;
   dln_pend_t                                                      wbank_ingress_pend_cal;
   dln_pend_t                                                      wbank_ingress_pend_mask;
@@ -100,6 +101,7 @@ module dln_top
   logic           [    N_ELEM-1:0]                                ingress_wbank_underrun;
   logic           [    N_ELEM-1:0]                                ingress_wbank_overrun;
   logic           [    N_ELEM-1:0]                                ingress_wbank_link_drop;
+  logic           [    N_ELEM-1:0]                                ingress_wbank_missed_mark;
 
   // Analysis bank to beamformer
   dln_cpx_t       [    N_ELEM-1:0][       N_LANE-1:0]             afb_comb_data;
@@ -111,6 +113,7 @@ module dln_top
   logic           [      N_USER:0]                                comb_wbank_bank;
   dln_wgt_t       [    N_BEAM-1:0][       N_LANE-1:0][N_ELEM-1:0] wbank_comb_weight;
   dln_pend_t      [      N_USER:0]                                wbank_comb_pend;
+  logic           [     N_AUX-1:0]                                wbank_comb_aux_changed;
   logic           [      N_USER:0]                                comb_wbank_applied;
   logic           [    N_BEAM-1:0]                                comb_wbank_sat;
   dln_cpx_t       [    N_USER-1:0][       N_LANE-1:0]             comb_canc_main;
@@ -118,15 +121,18 @@ module dln_top
   logic           [    N_BEAM-1:0][       N_LANE-1:0]             comb_canc_sat;
   dln_side_t                                                      comb_canc_side;
   logic           [    N_USER-1:0][      EPOCH_W-1:0]             comb_canc_epoch;
-  logic                                                           comb_snap_aux_switch;
+  logic           [     N_AUX-1:0]                                comb_snap_aux_changed;
 
   // Snapshot unit and solver
   logic           [    N_USER-1:0][ADAPT_SHIFT_W-1:0]             wbank_snap_input_shift;
   logic           [    N_USER-1:0][        N_AUX-1:0]             wbank_snap_aux_sel;
   logic           [    N_USER-1:0]                                wbank_snap_reset;
+  dln_change_t                                                    wbank_snap_change;
   logic           [    N_USER-1:0]                                snap_wbank_skip;
   dln_qrd_issue_t                                                 snap_qrd_issue;
   logic           [    N_USER-1:0]                                snap_qrd_reset;
+  logic           [    N_USER-1:0]                                snap_top_keep;
+  logic           [    N_USER-1:0]                                top_qrd_keep;
   logic           [    N_USER-1:0][ QRD_LAMBDA_W-1:0]             wbank_qrd_lambda_shift;
   logic           [    N_USER-1:0][        N_AUX-1:0]             wbank_qrd_aux_sel;
   logic           [QRD_DIAG_W-1:0]                                wbank_qrd_delta;
@@ -177,6 +183,7 @@ module dln_top
       .wbank_ingress_sync_time       (wbank_ingress_sync_time),
       .wbank_ingress_lane_en         (wbank_ingress_lane_en),
       .wbank_ingress_link_drop_cycles(wbank_ingress_link_drop_cycles),
+      .wbank_ingress_mark_period     (wbank_ingress_mark_period),
       .wbank_ingress_cal             (wbank_ingress_cal),
       .wbank_ingress_pend_cal        (wbank_ingress_pend_cal),
       .wbank_ingress_pend_mask       (wbank_ingress_pend_mask),
@@ -194,7 +201,8 @@ module dln_top
       .ingress_wbank_gap             (ingress_wbank_gap),
       .ingress_wbank_underrun        (ingress_wbank_underrun),
       .ingress_wbank_overrun         (ingress_wbank_overrun),
-      .ingress_wbank_link_drop       (ingress_wbank_link_drop)
+      .ingress_wbank_link_drop       (ingress_wbank_link_drop),
+      .ingress_wbank_missed_mark     (ingress_wbank_missed_mark)
   );
 
   // Analysis filter bank
@@ -215,29 +223,30 @@ module dln_top
       .N_USER(N_USER),
       .N_AUX (N_AUX)
   ) u_comb (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .afb_comb_data       (afb_comb_data),
-      .afb_comb_side       (afb_comb_side),
-      .comb_wbank_rd_en    (comb_wbank_rd_en),
-      .comb_wbank_rd_slot  (comb_wbank_rd_slot),
-      .comb_wbank_bank     (comb_wbank_bank),
-      .wbank_comb_weight   (wbank_comb_weight),
-      .wbank_comb_pend     (wbank_comb_pend),
-      .comb_wbank_applied  (comb_wbank_applied),
-      .comb_wbank_sat      (comb_wbank_sat),
-      .comb_canc_main      (comb_canc_main),
-      .comb_canc_aux       (comb_canc_aux),
-      .comb_canc_sat       (comb_canc_sat),
-      .comb_canc_side      (comb_canc_side),
-      .comb_canc_epoch     (comb_canc_epoch),
-      .comb_snap_aux_switch(comb_snap_aux_switch)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .afb_comb_data         (afb_comb_data),
+      .afb_comb_side         (afb_comb_side),
+      .comb_wbank_rd_en      (comb_wbank_rd_en),
+      .comb_wbank_rd_slot    (comb_wbank_rd_slot),
+      .comb_wbank_bank       (comb_wbank_bank),
+      .wbank_comb_weight     (wbank_comb_weight),
+      .wbank_comb_pend       (wbank_comb_pend),
+      .wbank_comb_aux_changed(wbank_comb_aux_changed),
+      .comb_wbank_applied    (comb_wbank_applied),
+      .comb_wbank_sat        (comb_wbank_sat),
+      .comb_canc_main        (comb_canc_main),
+      .comb_canc_aux         (comb_canc_aux),
+      .comb_canc_sat         (comb_canc_sat),
+      .comb_canc_side        (comb_canc_side),
+      .comb_canc_epoch       (comb_canc_epoch),
+      .comb_snap_aux_changed (comb_snap_aux_changed)
   );
 
-  // Zero a beam's canceller at its adapt reset, or at an auxiliary switch if it selects any
+  // Zero a beam's canceller at its adapt reset, or at an auxiliary switch that changes a beam it selects
   always_comb begin
     for (int unsigned u = 0; u < N_USER; u++) begin
-      top_canc_zero[u] = wbank_snap_reset[u] || (comb_snap_aux_switch && |wbank_snap_aux_sel[u]);
+      top_canc_zero[u] = wbank_snap_reset[u] || |(comb_snap_aux_changed & wbank_snap_aux_sel[u]);
     end
   end
 
@@ -245,6 +254,10 @@ module dln_top
   // restarts the problems rounds later, and a window that had already
   // captured the beam would otherwise post pre-reset weights after the zeroing.
   assign top_qrd_reset = snap_qrd_reset | top_canc_zero;
+
+  // A calibration or mask restart keeps the canceller weights in use, unless a zeroing
+  // request meets it
+  assign top_qrd_keep  = snap_top_keep & ~top_canc_zero;
 
   // Snapshot capture and pass issue
   dln_snap #(
@@ -257,12 +270,14 @@ module dln_top
       .comb_canc_aux         (comb_canc_aux),
       .comb_canc_sat         (comb_canc_sat),
       .comb_canc_side        (comb_canc_side),
-      .comb_snap_aux_switch  (comb_snap_aux_switch),
+      .comb_snap_aux_changed (comb_snap_aux_changed),
       .wbank_snap_input_shift(wbank_snap_input_shift),
       .wbank_snap_aux_sel    (wbank_snap_aux_sel),
       .wbank_snap_reset      (wbank_snap_reset),
+      .wbank_snap_change     (wbank_snap_change),
       .snap_qrd_issue        (snap_qrd_issue),
       .snap_qrd_reset        (snap_qrd_reset),
+      .snap_top_keep         (snap_top_keep),
       .snap_wbank_skip       (snap_wbank_skip)
   );
 
@@ -275,6 +290,7 @@ module dln_top
       .rst_ni                (rst_n),
       .snap_qrd_issue        (snap_qrd_issue),
       .wbank_qrd_reset       (top_qrd_reset),
+      .wbank_qrd_keep        (top_qrd_keep),
       .wbank_qrd_lambda_shift(wbank_qrd_lambda_shift),
       .wbank_qrd_aux_sel     (wbank_qrd_aux_sel),
       .wbank_qrd_delta       (wbank_qrd_delta),
@@ -422,9 +438,11 @@ module dln_top
       .ingress_wbank_underrun        (ingress_wbank_underrun),
       .ingress_wbank_overrun         (ingress_wbank_overrun),
       .ingress_wbank_link_drop       (ingress_wbank_link_drop),
+      .ingress_wbank_missed_mark     (ingress_wbank_missed_mark),
       .wbank_ingress_sync_time       (wbank_ingress_sync_time),
       .wbank_ingress_lane_en         (wbank_ingress_lane_en),
       .wbank_ingress_link_drop_cycles(wbank_ingress_link_drop_cycles),
+      .wbank_ingress_mark_period     (wbank_ingress_mark_period),
       .wbank_ingress_cal             (wbank_ingress_cal),
       .wbank_ingress_pend_cal        (wbank_ingress_pend_cal),
       .wbank_ingress_pend_mask       (wbank_ingress_pend_mask),
@@ -434,6 +452,7 @@ module dln_top
       .comb_wbank_bank               (comb_wbank_bank),
       .wbank_comb_weight             (wbank_comb_weight),
       .wbank_comb_pend               (wbank_comb_pend),
+      .wbank_comb_aux_changed        (wbank_comb_aux_changed),
       .comb_wbank_applied            (comb_wbank_applied),
       .comb_wbank_sat                (comb_wbank_sat),
       .wbank_canc_aux_sel            (wbank_canc_aux_sel),
@@ -442,6 +461,7 @@ module dln_top
       .wbank_snap_input_shift        (wbank_snap_input_shift),
       .wbank_snap_aux_sel            (wbank_snap_aux_sel),
       .wbank_snap_reset              (wbank_snap_reset),
+      .wbank_snap_change             (wbank_snap_change),
       .snap_wbank_skip               (snap_wbank_skip),
       .wbank_qrd_lambda_shift        (wbank_qrd_lambda_shift),
       .wbank_qrd_aux_sel             (wbank_qrd_aux_sel),

@@ -69,10 +69,12 @@ module dln_wbank
     input logic          [N_ELEM-1:0] ingress_wbank_underrun,
     input logic          [N_ELEM-1:0] ingress_wbank_overrun,
     input logic          [N_ELEM-1:0] ingress_wbank_link_drop,
+    input logic          [N_ELEM-1:0] ingress_wbank_missed_mark,
 
     output logic      [TIME_W-1:0]             wbank_ingress_sync_time,
     output logic      [N_ELEM-1:0]             wbank_ingress_lane_en,
     output logic      [      15:0]             wbank_ingress_link_drop_cycles,
+    output logic      [      15:0]             wbank_ingress_mark_period,
     output dln_wgt_t  [       1:0][N_ELEM-1:0] wbank_ingress_cal,
     output dln_pend_t                          wbank_ingress_pend_cal,
     output dln_pend_t                          wbank_ingress_pend_mask,
@@ -83,6 +85,7 @@ module dln_wbank
     input  logic      [  N_USER:0]                         comb_wbank_bank,
     output dln_wgt_t  [N_BEAM-1:0][N_LANE-1:0][N_ELEM-1:0] wbank_comb_weight,
     output dln_pend_t [  N_USER:0]                         wbank_comb_pend,
+    output logic      [ N_AUX-1:0]                         wbank_comb_aux_changed,
     input  logic      [  N_USER:0]                         comb_wbank_applied,
     input  logic      [N_BEAM-1:0]                         comb_wbank_sat,
 
@@ -90,10 +93,11 @@ module dln_wbank
     output logic [N_USER-1:0]            wbank_canc_bypass,
     input  logic [N_USER-1:0]            canc_wbank_sat,
 
-    output logic [N_USER-1:0][ADAPT_SHIFT_W-1:0] wbank_snap_input_shift,
-    output logic [N_USER-1:0][        N_AUX-1:0] wbank_snap_aux_sel,
-    output logic [N_USER-1:0]                    wbank_snap_reset,
-    input  logic [N_USER-1:0]                    snap_wbank_skip,
+    output logic        [N_USER-1:0][ADAPT_SHIFT_W-1:0] wbank_snap_input_shift,
+    output logic        [N_USER-1:0][        N_AUX-1:0] wbank_snap_aux_sel,
+    output logic        [N_USER-1:0]                    wbank_snap_reset,
+    output dln_change_t                                 wbank_snap_change,
+    input  logic        [N_USER-1:0]                    snap_wbank_skip,
 
     output logic          [    N_USER-1:0][QRD_LAMBDA_W-1:0] wbank_qrd_lambda_shift,
     output logic          [    N_USER-1:0][       N_AUX-1:0] wbank_qrd_aux_sel,
@@ -125,6 +129,7 @@ module dln_wbank
   logic      [   EPOCH_W-1:0]              regfile_commit_epoch;
   logic      [    TIME_W-1:0]              regfile_commit_time;
   logic      [    N_ELEM-1:0]              regfile_commit_mask;
+  logic      [     N_AUX-1:0]              regfile_commit_aux_changed;
   dln_code_e                               commit_regfile_code;
   dln_code_e                               commit_regfile_cancel_code;
   logic                                    commit_regfile_sync_cancel;
@@ -184,6 +189,7 @@ module dln_wbank
       .ingress_wbank_underrun        (ingress_wbank_underrun),
       .ingress_wbank_overrun         (ingress_wbank_overrun),
       .ingress_wbank_link_drop       (ingress_wbank_link_drop),
+      .ingress_wbank_missed_mark     (ingress_wbank_missed_mark),
       .comb_wbank_sat                (comb_wbank_sat),
       .canc_wbank_sat                (canc_wbank_sat),
       .sfb_wbank_drop                (sfb_wbank_drop),
@@ -195,6 +201,7 @@ module dln_wbank
       .regfile_commit_epoch          (regfile_commit_epoch),
       .regfile_commit_time           (regfile_commit_time),
       .regfile_commit_mask           (regfile_commit_mask),
+      .regfile_commit_aux_changed    (regfile_commit_aux_changed),
       .commit_regfile_code           (commit_regfile_code),
       .commit_regfile_cancel_code    (commit_regfile_cancel_code),
       .commit_regfile_sync_cancel    (commit_regfile_sync_cancel),
@@ -205,6 +212,7 @@ module dln_wbank
       .wbank_ingress_sync_time       (wbank_ingress_sync_time),
       .wbank_ingress_lane_en         (wbank_ingress_lane_en),
       .wbank_ingress_link_drop_cycles(wbank_ingress_link_drop_cycles),
+      .wbank_ingress_mark_period     (wbank_ingress_mark_period),
       .wbank_canc_aux_sel            (wbank_canc_aux_sel),
       .wbank_canc_bypass             (wbank_canc_bypass),
       .wbank_snap_input_shift        (wbank_snap_input_shift),
@@ -225,7 +233,8 @@ module dln_wbank
   // Pending commits
   dln_commit_ctrl #(
       .N_ELEM(N_ELEM),
-      .N_USER(N_USER)
+      .N_USER(N_USER),
+      .N_AUX (N_AUX)
   ) u_commit (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
@@ -235,6 +244,7 @@ module dln_wbank
       .regfile_commit_epoch      (regfile_commit_epoch),
       .regfile_commit_time       (regfile_commit_time),
       .regfile_commit_mask       (regfile_commit_mask),
+      .regfile_commit_aux_changed(regfile_commit_aux_changed),
       .commit_regfile_code       (commit_regfile_code),
       .commit_regfile_cancel_code(commit_regfile_cancel_code),
       .commit_regfile_sync_cancel(commit_regfile_sync_cancel),
@@ -246,7 +256,9 @@ module dln_wbank
       .commit_accept             (commit_accept),
       .commit_pend               (commit_pend),
       .commit_epoch              (commit_epoch),
-      .commit_mask_next          (commit_mask_next)
+      .commit_mask_next          (commit_mask_next),
+      .commit_aux_changed        (wbank_comb_aux_changed),
+      .commit_change             (wbank_snap_change)
   );
 
   assign wbank_comb_pend         = commit_pend[N_USER:0];

@@ -12,6 +12,7 @@ package dln_wbank_pkg;
   localparam logic [11:0] REG_SYNC_TIME_LO = 12'h010;
   localparam logic [11:0] REG_SYNC_TIME_HI = 12'h014;
   localparam logic [11:0] REG_LINK_DROP_CYCLES = 12'h018;
+  localparam logic [11:0] REG_LANE_MARK_PERIOD = 12'h058;
   localparam logic [11:0] REG_TIME_LO = 12'h01C;
   localparam logic [11:0] REG_TIME_HI = 12'h020;
   localparam logic [11:0] REG_COMMIT_TIME_LO = 12'h024;
@@ -25,6 +26,7 @@ package dln_wbank_pkg;
   localparam logic [11:0] REG_EPOCH_OTHER = 12'h044;
   localparam logic [11:0] REG_MASK_SHADOW = 12'h048;
   localparam logic [11:0] REG_MASK_ACTIVE = 12'h04C;
+  localparam logic [11:0] REG_AUX_CHANGED = 12'h05C;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h050;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h054;
   localparam logic [11:0] REG_DELTA = 12'h0A0;
@@ -44,6 +46,7 @@ package dln_wbank_pkg;
   localparam logic [11:0] REG_POSTS = 12'h190;
   localparam logic [11:0] REG_POWER = 12'h1A0;
   localparam logic [11:0] REG_LANE_STATS = 12'h200;
+  localparam logic [11:0] REG_MISSED_MARKS = 12'h400;
 
   // Per-lane counters inside one lane's block of four words
   localparam int unsigned N_LANE_STAT = 4;
@@ -84,6 +87,7 @@ package dln_wbank_pkg;
 
   // SOLVER_STATUS fields
   localparam int unsigned SOLVER_FAULT = 0;
+  localparam int unsigned SOLVER_WAITING = 1;
 
   // IRQ_STATUS and IRQ_ENABLE bits
   localparam int unsigned IRQ_COMMIT_ERR = 0;

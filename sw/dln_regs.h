@@ -26,6 +26,7 @@
 #define DLN_REG_EPOCH_OTHER      0x044u
 #define DLN_REG_MASK_SHADOW      0x048u
 #define DLN_REG_MASK_ACTIVE      0x04Cu
+#define DLN_REG_AUX_CHANGED      0x05Cu
 #define DLN_REG_IRQ_STATUS       0x050u
 #define DLN_REG_IRQ_ENABLE       0x054u
 #define DLN_REG_LANE_MARK_PERIOD 0x058u
@@ -79,6 +80,11 @@
 /* LINK_DROP_CYCLES */
 #define DLN_LINK_DROP_CYCLES_MASK  0x0000FFFFu
 #define DLN_LINK_DROP_CYCLES_RESET 64u
+
+/* LANE_MARK_PERIOD: 0 turns the slip check off, other values round down to a power
+   of two of at least 64 */
+#define DLN_LANE_MARK_PERIOD_MASK  0x0000FFFFu
+#define DLN_LANE_MARK_PERIOD_MIN   64u
 
 /* Targets in COMMIT, CANCEL, PENDING and AXI_OPEN */
 #define DLN_TGT_USER(b)      (1u << (uint32_t)(b))
@@ -152,9 +158,6 @@
 /* SOLVER_STATUS */
 #define DLN_SOLVER_STATUS_FAULT   0x00000001u
 #define DLN_SOLVER_STATUS_WAITING 0x00000002u
-
-/* LANE_MARK_PERIOD, a power of two of at least 64, or 0 to turn the check off */
-#define DLN_LANE_MARK_PERIOD_MASK 0x0000FFFFu
 
 /* POWER_FRAMES holds log2 of the frames in a power measurement */
 #define DLN_POWER_FRAMES_MASK  0x0000000Fu

@@ -5,6 +5,7 @@ class adp_burst extends adp_base;
   localparam longint BURST_ROUNDS = 40;
   localparam longint QUIET_ROUNDS = 20;
   localparam longint RECOVER_ROUNDS = 112;
+  localparam longint SETTLED_ROUNDS = 52;
   localparam longint WINDOW = 8192;
   localparam real BURST_AMPLITUDE = 100000.0;
   localparam real BURST_FREQ = 100.0e6;
@@ -16,7 +17,7 @@ class adp_burst extends adp_base;
 
   virtual task run();
     longint enable_time = sync_time + ENABLE_AFTER;
-    longint latest_burst = enable_time + (3 + 82 + 12) * ROUND;
+    longint latest_burst = enable_time + (3 + SETTLED_ROUNDS + 64 + 12) * ROUND;
     longint end_time = latest_burst + (BURST_ROUNDS + QUIET_ROUNDS + RECOVER_ROUNDS + 64 + 20) * ROUND;
     longint keep_from = enable_time + (27 + BURST_ROUNDS + QUIET_ROUNDS + RECOVER_ROUNDS - 8) * ROUND;
     longint reset_time[MAX_USER];
@@ -49,7 +50,10 @@ class adp_burst extends adp_base;
     env.write_reg(REG_IRQ_ENABLE, 32'd1 << IRQ_SOLVER_FAULT);
     env.wait_time(enable_time);
     begin_adaptation(reset_time);
-    wait_good_posts(enable_time, 0, latest_burst - 12 * ROUND, good);
+
+    // Wait for posts from windows that start 32 updates after the restart, because earlier
+    // windows hold their subbands and leave the weights at zero
+    wait_good_posts(enable_time, SETTLED_ROUNDS, latest_burst - 12 * ROUND, good);
 
     // Start the burst ten rounds after the latest post. Every beam then has a stretch of fixed
     // weights before it, and every beam's next window overlaps it.
@@ -84,7 +88,8 @@ class adp_burst extends adp_base;
     watch_until(again_time[env.n_user-1] + 3 * ROUND);
     for (int b = 0; b < env.n_user; b++) begin
       env.read_reg(REG_SOLVER_STATUS + 12'(4 * b), value);
-      dln_report::check_eq(value, 0, $sformatf("SOLVER_STATUS[%0d] after the reset", b));
+      dln_report::check_eq(value, 32'd1 << STATUS_WAITING, $sformatf(
+                           "SOLVER_STATUS[%0d] after the reset", b));
       meta($sformatf("again_time_b%0d", b), again_time[b]);
     end
     env.write_reg(REG_IRQ_STATUS, 32'd1 << IRQ_SOLVER_FAULT);
@@ -97,6 +102,10 @@ class adp_burst extends adp_base;
     for (int b = 0; b < env.n_user; b++) if (good[b] > last_good) last_good = good[b];
     watch_until(last_good + 2048 + 2 * WINDOW);
     env.wait_cycles(800);
+    for (int b = 0; b < env.n_user; b++) begin
+      env.read_reg(REG_SOLVER_STATUS + 12'(4 * b), value);
+      dln_report::check_eq(value, 0, $sformatf("SOLVER_STATUS[%0d] after its first post", b));
+    end
     check_clean_solver("after the recovery reset");
     for (int b = 0; b < env.n_user; b++) check_no_holds(b, again_time[b]);
     void'(dln_report::check(env.sys.irq === 1'b0, "irq_o high after the recovery"));
