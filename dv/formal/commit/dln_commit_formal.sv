@@ -5,6 +5,7 @@ module dln_commit_formal
 #(
     parameter  int unsigned N_ELEM = 2,
     parameter  int unsigned N_USER = 1,
+    parameter  int unsigned N_AUX  = 2,
     localparam int unsigned N_TGT  = N_USER + 3
 ) (
     input logic clk_i,
@@ -16,6 +17,7 @@ module dln_commit_formal
     input logic [EPOCH_W-1:0] commit_epoch_in,
     input logic [ TIME_W-1:0] commit_time,
     input logic [ N_ELEM-1:0] commit_mask,
+    input logic [  N_AUX-1:0] commit_aux_changed_in,
     input logic [  N_TGT-1:0] loader_open,
 
     input logic              sync_req,
@@ -24,6 +26,7 @@ module dln_commit_formal
 );
 
   localparam int unsigned N_ENTRY = N_TGT;
+  localparam int unsigned TGT_AUX = N_USER;
   localparam int unsigned TGT_MASK = N_USER + 2;
   localparam int unsigned WIDE_TIME_W = TIME_W + 1;
   localparam int unsigned HALF_W = TIME_W / 2;
@@ -39,6 +42,9 @@ module dln_commit_formal
   dln_pend_t     [  N_TGT-1:0]              pend;
   logic          [  N_TGT-1:0][EPOCH_W-1:0] epoch;
   logic          [ N_ELEM-1:0]              mask_next;
+  logic          [  N_AUX-1:0]              aux_changed;
+  dln_change_t                              change;
+  logic          [  N_AUX-1:0]              track_aux_changed_q;
 
   // Time base
   logic                                     started_q;
@@ -158,7 +164,8 @@ module dln_commit_formal
 
   dln_commit_ctrl #(
       .N_ELEM(N_ELEM),
-      .N_USER(N_USER)
+      .N_USER(N_USER),
+      .N_AUX (N_AUX)
   ) u_dut (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
@@ -168,6 +175,7 @@ module dln_commit_formal
       .regfile_commit_epoch      (commit_epoch_in),
       .regfile_commit_time       (commit_time),
       .regfile_commit_mask       (commit_mask),
+      .regfile_commit_aux_changed(commit_aux_changed_in),
       .commit_regfile_code       (code),
       .commit_regfile_cancel_code(cancel_code),
       .commit_regfile_sync_cancel(sync_cancel),
@@ -179,7 +187,9 @@ module dln_commit_formal
       .commit_accept             (accept),
       .commit_pend               (pend),
       .commit_epoch              (epoch),
-      .commit_mask_next          (mask_next)
+      .commit_mask_next          (mask_next),
+      .commit_aux_changed        (aux_changed),
+      .commit_change             (change)
   );
 
   // Track each accepted commit per target until it applies or is removed
@@ -220,6 +230,15 @@ module dln_commit_formal
           track_reached_q[t] <= reached[t];
         end
       end
+    end
+  end
+
+  // Keep the auxiliary change mask of the tracked auxiliary set commit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_aux_changed_q <= '0;
+    end else if (accept[TGT_AUX]) begin
+      track_aux_changed_q <= commit_aux_changed_in;
     end
   end
 
@@ -345,7 +364,8 @@ module dln_commit_formal
                u_dut.entry_q[i].time_at == track_time_q[t] &&
                u_dut.entry_q[i].gen == track_gen_q[t] &&
                u_dut.entry_q[i].epoch == track_epoch_q[t] &&
-               u_dut.entry_q[i].reached == track_reached_q[t]));
+               u_dut.entry_q[i].reached == track_reached_q[t] &&
+               (t != TGT_AUX || u_dut.entry_q[i].aux_changed == track_aux_changed_q)));
         end
       end
     end

@@ -12,10 +12,11 @@ cover: depth 70
 smtbmc yices
 
 [script]
-read_slang dln_ram_1r1w.sv dln_deskew_fifo.sv dln_deskew_formal.sv --top dln_deskew_formal
+read_slang dln_ram_pkg.sv dln_ram_1r1w.sv dln_deskew_fifo.sv dln_deskew_formal.sv --top dln_deskew_formal
 prep -top dln_deskew_formal
 
 [files]
+../../../rtl/dln_ram_pkg.sv
 ../../../rtl/dln_ram_1r1w.sv
 ../../../rtl/dln_deskew_fifo.sv
 dln_deskew_formal.sv

@@ -12,11 +12,12 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang dln_pkg.sv dln_wbank_pkg.sv dln_ram_sp.sv dln_axi_loader.sv dln_loader_formal.sv --top dln_loader_formal
+read_slang dln_pkg.sv dln_ram_pkg.sv dln_wbank_pkg.sv dln_ram_sp.sv dln_axi_loader.sv dln_loader_formal.sv --top dln_loader_formal
 prep -top dln_loader_formal
 
 [files]
 ../../../rtl/dln_pkg.sv
+../../../rtl/dln_ram_pkg.sv
 ../../../rtl/dln_wbank_pkg.sv
 ../../../rtl/dln_ram_sp.sv
 ../../../rtl/dln_axi_loader.sv

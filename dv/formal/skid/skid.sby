@@ -12,11 +12,12 @@ cover: depth 40
 smtbmc yices
 
 [script]
-read_slang dln_pkg.sv dln_proto_pkg.sv dln_sfb_pkg.sv dln_ram_1r1w.sv dln_sfb_skid.sv dln_skid_formal.sv --top dln_skid_formal
+read_slang dln_pkg.sv dln_ram_pkg.sv dln_proto_pkg.sv dln_sfb_pkg.sv dln_ram_1r1w.sv dln_sfb_skid.sv dln_skid_formal.sv --top dln_skid_formal
 prep -top dln_skid_formal
 
 [files]
 ../../../rtl/dln_pkg.sv
+../../../rtl/dln_ram_pkg.sv
 ../../../rtl/dln_proto_pkg.sv
 ../../../rtl/dln_sfb_pkg.sv
 ../../../rtl/dln_ram_1r1w.sv

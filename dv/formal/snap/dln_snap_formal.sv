@@ -12,14 +12,15 @@ module dln_snap_formal
     input logic clk_i,
     input logic rst_ni,
 
-    input dln_cpx_t  [N_USER-1:0][N_LANE-1:0] main,
-    input dln_cpx_t  [ N_AUX-1:0][N_LANE-1:0] aux,
-    input logic      [N_BEAM-1:0][N_LANE-1:0] sat,
-    input dln_side_t                          side,
-    input logic                               aux_switch,
-    input logic      [N_USER-1:0][       3:0] input_shift,
-    input logic      [N_USER-1:0][ N_AUX-1:0] aux_sel,
-    input logic      [N_USER-1:0]             reset_req
+    input dln_cpx_t    [N_USER-1:0][N_LANE-1:0] main,
+    input dln_cpx_t    [ N_AUX-1:0][N_LANE-1:0] aux,
+    input logic        [N_BEAM-1:0][N_LANE-1:0] sat,
+    input dln_side_t                            side,
+    input logic        [ N_AUX-1:0]             aux_changed,
+    input logic        [N_USER-1:0][       3:0] input_shift,
+    input logic        [N_USER-1:0][ N_AUX-1:0] aux_sel,
+    input logic        [N_USER-1:0]             reset_req,
+    input dln_change_t                          change
 );
 
   localparam int unsigned PASS_GAP = QRD_N_SLOT;
@@ -64,12 +65,14 @@ module dln_snap_formal
       .comb_canc_aux         (aux),
       .comb_canc_sat         (sat),
       .comb_canc_side        (side),
-      .comb_snap_aux_switch  (aux_switch),
+      .comb_snap_aux_changed (aux_changed),
       .wbank_snap_input_shift(input_shift),
       .wbank_snap_aux_sel    (aux_sel),
       .wbank_snap_reset      (reset_req),
+      .wbank_snap_change     (change),
       .snap_qrd_issue        (issue),
       .snap_qrd_reset        (restart),
+      .snap_top_keep         (keep),
       .snap_wbank_skip       (skip_count)
   );
 
