@@ -208,8 +208,10 @@ covers every entry, and an entry lost, duplicated or reordered would shift the t
        lies on a frame boundary at least ``COMMIT_MIN_LEAD`` ahead of a running time base,
        each target shows its commit's time, generation and epoch unchanged until it applies,
        no commit is still waiting once its own time base has passed T + 1, the epoch is taken
-       on the apply, a successful cancel removes every entry that it names, and a commit
-       removed by a cancel or a sync pulse leaves with its whole entry
+       on the apply, the auxiliary change mask shown is the one accepted with the waiting
+       auxiliary set commit, a calibration or mask switch is reported the next cycle with its
+       own time and generation, a successful cancel removes every entry that it names, and a
+       commit removed by a cancel or a sync pulse leaves with its whole entry
      - 2
      - 26 s
    * - ``loader``

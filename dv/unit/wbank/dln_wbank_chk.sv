@@ -90,7 +90,10 @@ module dln_wbank_chk
     input logic          [ N_TGT-1:0][7:0] commit_epoch,
     input logic          [N_ELEM-1:0]      commit_mask_next,
     input logic          [ N_TGT-1:0]      commit_alloc,
-    input logic          [ N_TGT-1:0]      commit_waiting
+    input logic          [ N_TGT-1:0]      commit_waiting,
+    input logic          [ N_AUX-1:0]      regfile_commit_aux_changed,
+    input logic          [ N_AUX-1:0]      wbank_comb_aux_changed,
+    input dln_change_t                     wbank_snap_change
 );
 
   localparam int unsigned TGT_AUX = N_USER;
@@ -504,6 +507,35 @@ module dln_wbank_chk
         commit_pend[t].epoch
     ));
   end
+
+  // The auxiliary change mask follows the waiting auxiliary set commit, and a calibration or
+  // mask switch is reported the cycle after it applies, with its own time
+  a_aux_changed_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !commit_waiting[TGT_AUX] |-> wbank_comb_aux_changed == '0);
+  a_aux_changed_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_accept[TGT_AUX] |=> wbank_comb_aux_changed == $past(
+      regfile_commit_aux_changed
+  ));
+  a_aux_changed_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_waiting[TGT_AUX] |=> !commit_waiting[TGT_AUX] || $stable(
+      wbank_comb_aux_changed
+  ));
+  a_change_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> wbank_snap_change.valid == $past(
+      (target_commit_applied[TGT_CAL] && commit_waiting[TGT_CAL]) ||
+      (target_commit_applied[TGT_MASK] && commit_waiting[TGT_MASK])
+  ));
+  a_change_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   target_commit_applied[TGT_CAL] && commit_waiting[TGT_CAL] |=>
+                   wbank_snap_change.time_at == $past(
+      commit_pend[TGT_CAL].time_at
+  ) && wbank_snap_change.gen == $past(
+      commit_pend[TGT_CAL].gen
+  ));
 
   // Targets applied at the ingress switch on the sample with time T, so a running time base of
   // the same generation never passes T + 1 with the commit still waiting

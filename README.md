@@ -51,7 +51,9 @@ make lint elab test
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs the Yosys
 structural check, and `make test` runs every unit and top-level test and ends with a pass
-and fail count. `make proto` regenerates the prototype table, and `make synth` runs the
+and fail count. `make formal` runs the SymbiYosys proofs of the deskew FIFO, skid buffer,
+commit controller, AXI loader and issue schedule (all unbounded, about three minutes).
+`make proto` regenerates the prototype table, and `make synth` runs the
 RAM wrapper check (`make ram-check`) and the unit synthesis and timing. The tests need
 Verilator 5, slang, Yosys, Python 3 with NumPy and SciPy. The documents are in `doc/`: the
 interface specification, the microarchitecture, the filter bank design, the design review
@@ -111,6 +113,6 @@ an earlier run without that step.
 - `ctl_regs` (both builds) still checks `LANE_MARK_PERIOD` (0x058) and, in the large
   build, `MISSED_MARKS` (0x400, 0x40C) as unmapped addresses, which the register map now
   assigns, so it fails on the accesses to those addresses until its list of holes is updated.
-- Not built yet: coverage, formal proofs, the mutant table and
+- Not built yet: coverage, the mutant table and
   run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
   the large build only, and most adaptive tests run the large build only.
