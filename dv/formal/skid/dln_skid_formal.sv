@@ -41,7 +41,7 @@ module dln_skid_formal
   logic           [      PTR_W-1:0] ptr_owed;
   logic           [      PTR_W-1:0] ptr_held;
   logic           [      PTR_W-1:0] beat_ptr_q;
-  logic           [      PTR_W-1:0] beat_dist;
+  logic           [      PTR_W-1:0] beat_distance;
   logic                             beat_take;
   logic                             beat_out;
 
@@ -50,7 +50,7 @@ module dln_skid_formal
   dln_sfb_blk_t                     block_q;
   logic           [     SLOT_W-1:0] block_beat_q;
   logic           [     RESV_W-1:0] block_ptr_q;
-  logic           [      PTR_W-1:0] block_dist;
+  logic           [      PTR_W-1:0] block_distance;
   logic                             block_take;
   logic                             block_out;
 
@@ -157,10 +157,10 @@ module dln_skid_formal
   end
 
   // Positions of the tracked beat and of the next beat of the tracked block, relative to the read pointer
-  assign ptr_owed   = {u_dut.resv_ptr_q, SLOT_W'(0)} - u_dut.wr_ptr_q;
-  assign ptr_held   = u_dut.wr_ptr_q - u_dut.rd_ptr_q;
-  assign beat_dist  = beat_ptr_q - u_dut.rd_ptr_q;
-  assign block_dist = {block_ptr_q, block_beat_q} - u_dut.rd_ptr_q;
+  assign ptr_owed = {u_dut.resv_ptr_q, SLOT_W'(0)} - u_dut.wr_ptr_q;
+  assign ptr_held = u_dut.wr_ptr_q - u_dut.rd_ptr_q;
+  assign beat_distance = beat_ptr_q - u_dut.rd_ptr_q;
+  assign block_distance = {block_ptr_q, block_beat_q} - u_dut.rd_ptr_q;
 
   // Properties
   always_comb begin
@@ -191,22 +191,22 @@ module dln_skid_formal
       h_held : assert (held_q == COUNT_W'(ptr_held) + COUNT_W'(tvalid));
       h_beat_pos :
       assert (!beat_armed_q ||
-          (beat_dist < PTR_W'(SKID_DEPTH) && beat_ahead_q == COUNT_W'(beat_dist) + COUNT_W'(tvalid)) ||
-          (beat_dist == '1 && beat_ahead_q == '0 && tvalid));
+          (beat_distance < PTR_W'(SKID_DEPTH) && beat_ahead_q == COUNT_W'(beat_distance) + COUNT_W'(tvalid)) ||
+          (beat_distance == '1 && beat_ahead_q == '0 && tvalid));
       h_beat_ram :
-      assert (!beat_armed_q || beat_dist >= PTR_W'(SKID_DEPTH) ||
+      assert (!beat_armed_q || beat_distance >= PTR_W'(SKID_DEPTH) ||
           u_dut.u_beat_ram.mem_q[beat_ptr_q[SKID_ADDR_W-1:0]] == beat_data_q);
-      h_beat_reg : assert (!beat_armed_q || beat_dist != '1 || tdata == beat_data_q);
+      h_beat_reg : assert (!beat_armed_q || beat_distance != '1 || tdata == beat_data_q);
       h_block_pos :
       assert (!block_armed_q ||
-          (block_dist < PTR_W'(SKID_DEPTH) && block_ahead_q == COUNT_W'(block_dist) + COUNT_W'(tvalid)) ||
-          (block_dist == '1 && block_ahead_q == '0 && tvalid));
+          (block_distance < PTR_W'(SKID_DEPTH) && block_ahead_q == COUNT_W'(block_distance) + COUNT_W'(tvalid)) ||
+          (block_distance == '1 && block_ahead_q == '0 && tvalid));
       h_block_ahead : assert (!block_armed_q || block_beat_q == '0 || block_ahead_q == '0);
       h_block_side :
-      assert (!block_armed_q || (block_dist == '1 && block_beat_q == SLOT_W'(HOP - 1)) ||
+      assert (!block_armed_q || (block_distance == '1 && block_beat_q == SLOT_W'(HOP - 1)) ||
           u_dut.blk_q[block_ptr_q[SKID_BLK_W-1:0]] == block_q);
       h_block_reg :
-      assert (!block_armed_q || block_dist != '1 ||
+      assert (!block_armed_q || block_distance != '1 ||
           (tuser.time_at == {block_q.tag_hi, block_beat_q} &&
            {tuser.epoch, tuser.trans, tuser.disc} == {block_q.epoch, block_q.trans, block_q.disc} &&
            tlast == (block_beat_q == SLOT_W'(HOP - 1))));
