@@ -163,9 +163,9 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal/<name>``. Each harness
-instantiates one unmodified RTL module at reduced parameters, drives its inputs freely within
-the rules that the module's neighbours keep, and states the properties as immediate
-assertions. Reset can be asserted in any cycle. Every proof is unbounded: it closes by
+instantiates one unmodified RTL module, at reduced parameters where it has them, drives its
+inputs freely within the rules that the module's neighbours keep, and states the properties
+as immediate assertions. Reset can be asserted in any cycle. Every proof is unbounded: it closes by
 k-induction at the depth given below, helped by invariants (the ``h_`` assertions) that tie
 the harness counters to the module's pointers and entries. A cover task per harness reaches a
 delivered tracked entry, a full buffer, a cancel or a second pass, so that the assertions are
