@@ -61,7 +61,7 @@ class ctl_regs extends ctl_base;
 
   // Addresses outside this build's map: zero and PSLVERR, writes change nothing
   task check_unmapped();
-    bit [11:0] holes[$] = '{12'h058, 12'h07C, 12'h0FC, 12'h13C, 12'h1FC, 12'hFFC, 12'h800};
+    bit [11:0] holes[$] = '{12'h060, 12'h07C, 12'h0FC, 12'h13C, 12'h1FC, 12'hFFC, 12'h800, 12'h7FC};
     bit [31:0] value;
     bit slverr;
     dln_report::note("ctl_regs: addresses outside the map");
@@ -76,8 +76,13 @@ class ctl_regs extends ctl_base;
     holes.push_back(REG_POWER_MAIN + 12'(POWER_STRIDE * env.n_user));
     holes.push_back(REG_POWER_CANC + 12'(POWER_STRIDE * env.n_user));
     if (env.n_user < 4) holes.push_back(REG_CANC_SAT + 12'(4 * env.n_user));
-    holes.push_back(env.lane_reg(REG_GAPS, env.n_elem));
-    holes.push_back(env.lane_reg(REG_LINK_DROPS, env.n_elem));
+    holes.push_back(12'h400 + 12'(4 * env.n_elem));
+
+    // In the large build the lane counters run up to 0x3FC and MISSED_MARKS follow them
+    if (env.n_elem < 32) begin
+      holes.push_back(env.lane_reg(REG_GAPS, env.n_elem));
+      holes.push_back(env.lane_reg(REG_LINK_DROPS, env.n_elem));
+    end
     foreach (holes[i]) begin
       env.apb.write(holes[i], 32'hFFFF_FFFF, slverr);
       dln_report::check_eq(slverr, 1, $sformatf("PSLVERR of a write to 0x%03h", holes[i]));
