@@ -226,7 +226,7 @@ covers every entry, and an entry lost, duplicated or reordered would shift the t
        transition and discontinuity flags and ``tlast`` on beat 15, a written beat waits at
        most 64 cycles with ``tready`` high before it is taken
      - 3
-     - 26 s
+     - 48 s
    * - ``commit``
      - ``dln_commit_ctrl``, one user beam (four targets and four entries), two elements
      - No two entries share a target, an entry's targets leave only together, no target
@@ -240,7 +240,7 @@ covers every entry, and an entry lost, duplicated or reordered would shift the t
        own time and generation, a successful cancel removes every entry that it names, and a
        commit removed by a cancel or a sync pulse leaves with its whole entry
      - 2
-     - 81 s
+     - 69 s
    * - ``loader``
      - ``dln_axi_loader``, one user beam, one auxiliary beam, four elements
      - One burst at a time, exactly one response per accepted burst with its ID and held
@@ -250,16 +250,16 @@ covers every entry, and an entry lost, duplicated or reordered would shift the t
        its response and only into its own target, the response at most ``AWLEN`` + 3 cycles
        after the last beat
      - 3
-     - 2 s
+     - 3 s
    * - ``snap``
      - ``dln_snap`` issue stream, two user beams, one auxiliary beam
      - Consecutive passes of any one problem exactly 128 cycles apart and in pass order,
        issues only for existing problems, skips only on pass 0, at most one restart pulse
        per cycle and each right before its beam's first pass-0 issue
      - 4
-     - 3 s
+     - 4 s
 
-The times are from one run of the whole target (205 s with the cover tasks) on a shared,
+The times are from one run of the whole target (246 s with the cover tasks) on a shared,
 heavily loaded machine. The harnesses assume what the neighbours guarantee. The deskew FIFO
 is never written full without a pop nor popped empty. The skid buffer admits a block only with
 ``room`` and is written only with reserved beats, at any rate. The commit controller sees a

@@ -52,7 +52,7 @@ make lint elab test
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs the Yosys
 structural check, and `make test` runs every unit and top-level test and ends with a pass
 and fail count. `make formal` runs the SymbiYosys proofs of the deskew FIFO, skid buffer,
-commit controller, AXI loader and issue schedule (all unbounded, about three minutes).
+commit controller, AXI loader and issue schedule (all unbounded, about four minutes).
 `make proto` regenerates the prototype table, and `make synth` runs the
 RAM wrapper check (`make ram-check`) and the unit synthesis and timing. The tests need
 Verilator 5, slang, Yosys, Python 3 with NumPy and SciPy. The documents are in `doc/`: the
