@@ -83,6 +83,13 @@ top:
 test:
 	bash scripts/run_tests.sh
 
+# One-line RTL mutants, each on its own copy of rtl/ (dv/mutants/table.tsv)
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 )))
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --make-jobs 2 --build $(BUILD)
+
 clean:
 	rm -rf $(BUILD)
 

@@ -383,7 +383,10 @@ def run_test(folder, test, make_jobs, timeout):
             break
     (folder / "make.log").write_text(output)
     seconds = time.time() - start
-    if not binary.exists():
+    built = binary.exists()
+    for objects in (folder / "build").glob("*/obj"):
+        shutil.rmtree(objects, ignore_errors=True)
+    if not built:
         errors = [line for line in output.splitlines() if "%Error" in line]
         return "no-build", False, (errors or ["build failed"])[0][:160], seconds
     run_text = log.read_text(errors="replace") if log.exists() else ""
@@ -391,7 +394,8 @@ def run_test(folder, test, make_jobs, timeout):
     if status == 0:
         return "passed", sim_passed, "", seconds
     pattern = re.compile(r"TEST FAILED|%Error|%Fatal|[Aa]ssert|ERROR|mismatch|timeout|FAILED")
-    reasons = [line.strip() for line in output.splitlines() if pattern.search(line)]
+    reasons = [line.strip() for line in output.splitlines()
+               if pattern.search(line) and not re.match(r"^\s*(verilator|cd |make|python)", line)]
     return "failed", sim_passed, (reasons or [f"make exit status {status}"])[0][:160], seconds
 
 
@@ -510,7 +514,7 @@ def main():
     run_parser.add_argument("--jobs", type=int,
                             default=int(os.environ.get("MUTANT_JOBS", 0)) or max(1, (os.cpu_count() or 2) // 2))
     run_parser.add_argument("--make-jobs", type=int, default=2)
-    run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per test in seconds")
+    run_parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per test in seconds")
     run_parser.add_argument("--build", default="build")
     run_parser.add_argument("--only", help="comma-separated ids")
     args = parser.parse_args()
