@@ -12,6 +12,11 @@ module tb_dln_afb;
   localparam real MAX_ABS_ERR = 3.0;
   localparam int WIDEBAND = 0;
 
+  // Mean error per subband and part of the wideband elements. Every stage rounds to
+  // nearest, so no subband may carry a bias of half an output LSB, which truncation
+  // anywhere in the chain would reach.
+  localparam real MAX_BIAS_LSB = 0.5;
+
   logic clk;
   logic rst_n;
   dln_cpx_t [N_ELEM-1:0] ingress_afb_data;
@@ -46,6 +51,8 @@ module tb_dln_afb;
   real signal_power;
   real error_power;
   real worst_error;
+  real bias_sum[N_SUB][2];
+  int bias_count[N_SUB][2];
 
   // Read the next expected frame tag. All ones is off the frame grid and never matches.
   task automatic read_next_tag();
@@ -67,6 +74,8 @@ module tb_dln_afb;
     if (roles[elem] == WIDEBAND) begin
       signal_power += want * want;
       error_power += error * error;
+      bias_sum[subband][part=="im"] += error;
+      bias_count[subband][part=="im"]++;
     end
     if ((error > worst_error) || (-error > worst_error)) begin
       worst_error = error > 0.0 ? error : -error;
@@ -77,6 +86,31 @@ module tb_dln_afb;
         $display("ERROR: tag %h element %0d subband %0d %s got %0d want %.2f", afb_comb_side.tag,
                  elem, subband, part, got, want);
       end
+    end
+  endtask
+
+  // Check the mean error of every subband and part
+  task automatic check_bias();
+    real worst_bias;
+    int  worst_subband;
+    worst_bias = 0.0;
+    worst_subband = 0;
+    for (int subband = 0; subband < N_SUB; subband++) begin
+      for (int part = 0; part < 2; part++) begin
+        real bias;
+        bias = (bias_count[subband][part] == 0) ? 0.0 :
+            bias_sum[subband][part] / bias_count[subband][part];
+        if ((bias > worst_bias) || (-bias > worst_bias)) begin
+          worst_bias = (bias > 0.0) ? bias : -bias;
+          worst_subband = subband;
+        end
+      end
+    end
+    $display("result: worst subband bias %.4f LSB in subband %0d over %0d parts (limit %.2f)",
+             worst_bias, worst_subband, bias_count[0][0], MAX_BIAS_LSB);
+    if ((bias_count[0][0] == 0) || (worst_bias > MAX_BIAS_LSB)) begin
+      $display("ERROR: subband bias above the bound");
+      failures++;
     end
   endtask
 
@@ -138,9 +172,13 @@ module tb_dln_afb;
     error_power = 0.0;
     worst_error = 0.0;
     checking = 1'b0;
+    for (int subband = 0; subband < N_SUB; subband++) begin
+      bias_sum[subband]   = '{0.0, 0.0};
+      bias_count[subband] = '{0, 0};
+    end
 
-    roles_fd = $fopen("afb_roles.txt", "r");
-    stim_fd = $fopen("afb_stim.txt", "r");
+    roles_fd  = $fopen("afb_roles.txt", "r");
+    stim_fd   = $fopen("afb_stim.txt", "r");
     expect_fd = $fopen("afb_expect.txt", "r");
     if ((roles_fd == 0) || (stim_fd == 0) || (expect_fd == 0)) begin
       $display("TEST FAILED: stimulus files missing, run prep.py first");
@@ -206,6 +244,7 @@ module tb_dln_afb;
       $display("ERROR: wideband error power above the bound");
       failures++;
     end
+    check_bias();
     if (failures == 0) begin
       $display("TEST PASSED");
       $finish;

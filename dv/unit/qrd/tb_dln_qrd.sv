@@ -195,6 +195,7 @@ module tb_dln_qrd;
     repeat (200) @(posedge clk);
 
     dump_state();
+    check_cordic();
     finish_test();
   end
 
@@ -324,6 +325,135 @@ module tb_dln_qrd;
     end else begin
       $display("TEST FAILED");
       $fatal(1, "%0d errors", errors);
+    end
+  endtask
+
+  // CORDIC precision check
+  localparam int unsigned CORDIC_VECTORS = 2000;
+  localparam int unsigned CORDIC_SETTLE = QRD_ITER + 4;
+  localparam int unsigned CORDIC_SERIES = 4;
+  localparam real CORDIC_WORST_LSB = 32.0;
+  localparam real CORDIC_MEAN_LSB = 2.0;
+  localparam real PI = 3.14159265358979323846;
+  localparam string CORDIC_NAMES[CORDIC_SERIES] = '{
+      "vectoring magnitude",
+      "vectoring angle",
+      "rotation x",
+      "rotation y"
+  };
+
+  logic signed [ QRD_C_W-1:0] cordic_x = '0;
+  logic signed [ QRD_C_W-1:0] cordic_y = '0;
+  logic        [QRD_ITER-1:0] cordic_dir = '0;
+  logic        [         1:0] vec_pre;
+  logic        [QRD_ITER-1:0] vec_dir;
+  logic signed [ QRD_C_W-1:0] vec_x;
+  logic signed [ QRD_C_W-1:0] rot_x;
+  logic signed [ QRD_C_W-1:0] rot_y;
+  real                        cordic_worst    [CORDIC_SERIES];
+  real                        cordic_sum      [CORDIC_SERIES];
+
+  dln_cordic_vec #(
+      .WIDTH (QRD_C_W),
+      .ITER  (QRD_ITER),
+      .PREROT(1'b1)
+  ) u_cordic_vec (
+      .clk_i(clk),
+      .x_i  (cordic_x),
+      .y_i  (cordic_y),
+      .pre_o(vec_pre),
+      .dir_o(vec_dir),
+      .x_o  (vec_x)
+  );
+
+  dln_cordic_rot #(
+      .WIDTH (QRD_C_W),
+      .ITER  (QRD_ITER),
+      .PREROT(1'b0)
+  ) u_cordic_rot (
+      .clk_i(clk),
+      .x_i  (cordic_x),
+      .y_i  (cordic_y),
+      .pre_i(2'b00),
+      .dir_i(cordic_dir),
+      .x_o  (rot_x),
+      .y_o  (rot_y)
+  );
+
+  // Keep the worst and the sum of one error series
+  task automatic record_cordic(input int series, input real error);
+    real size;
+    size = (error < 0.0) ? -error : error;
+    if (size > cordic_worst[series]) begin
+      cordic_worst[series] = size;
+    end
+    cordic_sum[series] += error;
+  endtask
+
+  // Angle of a run of micro-rotations, counterclockwise where the direction bit is set
+  function automatic real cordic_angle(input logic [QRD_ITER-1:0] dir);
+    real angle;
+    angle = 0.0;
+    for (int k = 0; k < QRD_ITER; k++) begin
+      angle += (dir[k] ? 1.0 : -1.0) * $atan(2.0 ** (-1.0 * k));
+    end
+    return angle;
+  endfunction
+
+  // Compare both CORDICs with exact rotations of random vectors. Each rounded micro-rotation
+  // is off by at most half an LSB, so the error stays inside the worst-case bound and its
+  // mean stays near zero. A wrong rounding term shows up as a bias of several LSB.
+  task automatic check_cordic();
+    real gain;
+    real magnitude;
+    real turn;
+    real error;
+    real mean;
+    gain = 1.0;
+    for (int k = 0; k < QRD_ITER; k++) begin
+      gain = gain * $sqrt(1.0 + 2.0 ** (-2.0 * k));
+    end
+    for (int s = 0; s < CORDIC_SERIES; s++) begin
+      cordic_worst[s] = 0.0;
+      cordic_sum[s]   = 0.0;
+    end
+
+    for (int n = 0; n < CORDIC_VECTORS; n++) begin
+      // Draw parts of up to 2^27 LSB and a rotation, then let the pipelines settle
+      @(posedge clk);
+      cordic_x   <= QRD_C_W'($signed($urandom) >>> (4 + $urandom_range(12)));
+      cordic_y   <= QRD_C_W'($signed($urandom) >>> (4 + $urandom_range(12)));
+      cordic_dir <= QRD_ITER'($urandom);
+      repeat (CORDIC_SETTLE) @(posedge clk);
+
+      // Vectoring magnitude, and the angle its quarter turn and directions encode
+      magnitude = $sqrt(real'(cordic_x) ** 2 + real'(cordic_y) ** 2);
+      record_cordic(0, real'(vec_x) - gain * magnitude);
+      turn  = !vec_pre[0] ? 0.0 : (!vec_pre[1] ? -PI / 2 : PI / 2);
+      error = turn + cordic_angle(vec_dir) + $atan2(real'(cordic_y), real'(cordic_x));
+      error = (error > PI) ? error - 2 * PI : ((error < -PI) ? error + 2 * PI : error);
+      record_cordic(1, error * magnitude);
+
+      // Rotation by the angle of the drawn directions
+      turn = cordic_angle(cordic_dir);
+      record_cordic(2, real'(rot_x) - gain * (real'(cordic_x) * $cos(turn) - real'(cordic_y) * $sin(
+                    turn)));
+      record_cordic(3, real'(rot_y) - gain * (real'(cordic_x) * $sin(turn) + real'(cordic_y) * $cos(
+                    turn)));
+    end
+
+    for (int s = 0; s < CORDIC_SERIES; s++) begin
+      mean = cordic_sum[s] / CORDIC_VECTORS;
+      $display("tb: CORDIC %s error worst %.2f LSB, mean %.3f LSB", CORDIC_NAMES[s],
+               cordic_worst[s], mean);
+      if (cordic_worst[s] > CORDIC_WORST_LSB || mean > CORDIC_MEAN_LSB || mean < -CORDIC_MEAN_LSB) begin
+        fail($sformatf(
+             "CORDIC %s error outside %.0f LSB worst or %.0f LSB mean",
+             CORDIC_NAMES[s],
+             CORDIC_WORST_LSB,
+             CORDIC_MEAN_LSB
+             ));
+      end
     end
   endtask
 
