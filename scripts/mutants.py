@@ -346,6 +346,7 @@ def prepare(folder, mutant=None):
     shutil.copytree(ROOT / "rtl", folder / "rtl")
     for name in ("Makefile", "dv", "syn", "scripts", "sw", "doc"):
         (folder / name).symlink_to(ROOT / name)
+    (folder / "gold").symlink_to(ROOT / "rtl")
     if mutant:
         row, number = mutant
         path = folder / "rtl" / row["file"]
@@ -438,7 +439,7 @@ def run(args):
         for row in jobs:
             folder = work / row["id"]
             prepare(folder, (row, row["found"]))
-            futures[pool.submit(run_test, folder, row["test"], args.make_jobs, args.timeout)] = ("mutant", row)
+            futures[pool.submit(run_mutant, folder, row, args.make_jobs, args.timeout)] = ("mutant", row)
         for future in as_completed(futures):
             what, item = futures[future]
             state, sim_passed, reason, seconds = future.result()
@@ -446,7 +447,9 @@ def run(args):
                 baseline[item] = (state, sim_passed)
                 print(f"base  {state:9} {item}  {seconds:.0f} s {reason}", flush=True)
                 continue
-            item["state"], item["sim_passed"], item["reason"] = state, sim_passed, reason
+            item["state"], item["sim_passed"], item["reason"] = state, sim_passed, reason[0]
+            item["proved"] = reason[1]
+            reason = reason[0] + (" (eqy proof passed)" if reason[1] else "")
             where = f"{item['file']}:{item['found']}"
             print(f"{item['id']:5} {state:9} {item['test']:22} {where:28} {item['operator']:13} "
                   f"{seconds:4.0f} s {reason}", flush=True)
@@ -467,8 +470,8 @@ def run(args):
             row["result"] = "timeout"
         elif not row["sim_passed"] or (row["state"] == "failed" and base_state == "passed"):
             row["result"] = "killed"
-        elif (PROOFS / f"{row['id']}.eqy").exists():
-            row["result"] = "equivalent" if prove(row, work) else "survived"
+        elif row["proved"]:
+            row["result"] = "equivalent"
         else:
             row["result"] = "waived" if row["waiver"] else "survived"
 
@@ -488,21 +491,27 @@ def run(args):
         print(f"mutants: FAILED, the unmodified RTL fails {', '.join(failed_baselines)}")
         return 1
     if count["survived"] or count["timeout"]:
-        print("mutants: FAILED, survivors need a test, a proof or a waiver")
+        survivors = [row["id"] for row in jobs if row["result"] in ("survived", "timeout")]
+        print(f"mutants: FAILED, {', '.join(survivors)} need a test, a proof or a waiver")
         return 1
     if leaving:
         print("mutants: rows left the table, run scripts/mutants.py draw --top-up and commit the draw")
     return 0
 
 
-def prove(row, work):
-    """Run a committed eqy proof on the mutant's copy of rtl/."""
-    folder = work / row["id"]
-    result = subprocess.run(["eqy", "-f", str(PROOFS / f"{row['id']}.eqy"), "-d",
-                             str(folder / "eqy"), "-j", "2"], cwd=folder, capture_output=True, text=True)
-    (folder / "eqy.log").write_text(result.stdout + result.stderr)
-    print(f"{row['id']:5} eqy proof {'passed' if result.returncode == 0 else 'failed'}")
-    return result.returncode == 0
+def run_mutant(folder, row, make_jobs, timeout):
+    """Run a mutant's test, and its committed eqy proof when the test passes."""
+    start = time.time()
+    state, sim_passed, reason, seconds = run_test(folder, row["test"], make_jobs, timeout)
+    proof = PROOFS / f"{row['id']}.eqy"
+    proved = False
+    if state == "passed" and sim_passed and proof.exists():
+        result = subprocess.run(["eqy", "-f", str(proof), "-d", "eqy", "-j", str(make_jobs)],
+                                cwd=folder, capture_output=True, text=True)
+        (folder / "eqy.log").write_text(result.stdout + result.stderr)
+        proved = result.returncode == 0
+        seconds = time.time() - start
+    return state, sim_passed, (reason, proved), seconds
 
 
 def main():
