@@ -37,5 +37,6 @@ bind dln_ingress_lane dln_ingress_lane_chk #(
     .fifo_empty            (fifo_empty),
     .lane_align_overrun    (lane_align_overrun),
     .underrun_p0           (underrun_p0),
-    .lane_wbank_underrun_p0(lane_wbank_underrun_p0)
+    .lane_wbank_underrun_p0(lane_wbank_underrun_p0),
+    .fifo_ram_wr_en        (u_fifo.ram_wr_en)
 );

@@ -17,7 +17,8 @@ module dln_ingress_lane_chk #(
     input logic fifo_empty,
     input logic lane_align_overrun,
     input logic underrun_p0,
-    input logic lane_wbank_underrun_p0
+    input logic lane_wbank_underrun_p0,
+    input logic fifo_ram_wr_en
 );
 
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1) + 1;
@@ -72,5 +73,10 @@ module dln_ingress_lane_chk #(
   a_released_lane_steady :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_req && !align_lane_flush |-> fifo_wr && fifo_rd);
+
+  // Check that the FIFO RAM is written only for an entry the FIFO takes
+  a_ram_write_pushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fifo_ram_wr_en |-> fifo_wr && !align_lane_flush);
 
 endmodule
