@@ -505,7 +505,7 @@ def run_mutant(folder, row, make_jobs, timeout):
     state, sim_passed, reason, seconds = run_test(folder, row["test"], make_jobs, timeout)
     proof = PROOFS / f"{row['id']}.eqy"
     proved = False
-    if state == "passed" and sim_passed and proof.exists():
+    if sim_passed and proof.exists():
         result = subprocess.run(["eqy", "-f", str(proof), "-d", "eqy", "-j", str(make_jobs)],
                                 cwd=folder, capture_output=True, text=True)
         (folder / "eqy.log").write_text(result.stdout + result.stderr)
