@@ -159,6 +159,172 @@ The adaptive checks in ``dv/py`` fit the weights the block applies from its outp
 compare the output SINR with the Wiener optimum per subband (computed without the desired
 user) and with a float exponentially weighted RLS run on the same snapshots.
 
+Mutants
+-------
+
+The mutant table checks that the tests catch faults in the logic they cover. It holds 30
+deliberate one-line faults in the RTL, each with the test that must catch it. A fault is
+only ever applied to a copy of ``rtl/``, never to the product RTL. ``dv/mutants/table.tsv``
+gives for every row the file and line, the class (control or data), the operator, the
+test, the old and new text, the result of the last run and, for a waived row, the reason.
+
+Run the table with ``make mutants``. For every row, ``scripts/mutants.py`` copies ``rtl/``
+to ``build/mutants/<id>/``, replaces the line, builds the named test against the copy and
+runs it. It also runs every named test once on an unmodified copy. ``MUTANT_JOBS`` rows
+run at a time (half the cores by default), each build with two threads, and the script
+prints one line per row as it finishes and a summary at the end. The results are written
+back into the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - killed
+     - The test fails (``TEST FAILED``, an assertion, a mismatch or the cycle watchdog)
+       where the unmodified RTL passes
+   * - equivalent
+     - The test passes and the row's eqy script in ``dv/mutants/proofs/`` proves the
+       mutated RTL equivalent to the product RTL
+   * - waived
+     - The test passes and the row holds the reason (at most two rows)
+   * - survived
+     - The test passes with no proof or waiver, or the run hit the wall-clock time-out
+
+The target fails on a survivor, on a baseline that fails, and on more than two waivers.
+A build error is never a kill. A row whose mutant does not build, or whose line is gone
+from the RTL, leaves the table for ``dv/mutants/retired.tsv``. The script finds a row's
+line by its old text within 60 lines of the recorded number. Note that when a unit test's
+check script fails on the unmodified RTL but its simulation passes, the mutants of that
+test are judged on the simulation alone, and a warning says so.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``python3 scripts/mutants.py draw`` lists every line of ``rtl/*.sv`` that an operator can
+change. It leaves out the generated prototype package, the synthesis-only macro branches
+of the RAM wrappers, declarations, constant tables and constant functions, loop headers,
+generate conditions and flop reset conditions. Each line is classed as control
+(conditions, enables, handshakes, state, counters and addresses) or data. ``shuf`` orders
+the lines with the committed random source ``dv/mutants/random_source.bin``, and the first
+15 lines of each class are taken. The operator of a line is drawn, seeded by its file,
+number and text, from those that fit it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - ``invert-cond``
+     - Negate an ``if`` condition, or drop a ``!`` or ``~``
+   * - ``drop-enable``
+     - Replace an enable condition with ``1'b1``
+   * - ``and-or``
+     - Swap ``&&`` and ``||``, or ``&`` and ``|``
+   * - ``eq-ne``
+     - Swap ``==`` and ``!=``
+   * - ``lt-le``
+     - Swap ``<`` and ``<=``, or ``>`` and ``>=``
+   * - ``add-sub``
+     - Swap ``+`` and ``-``
+   * - ``swap-operands``
+     - Swap the operands of ``-`` or of a comparison, or the arms of ``?:``
+   * - ``off-by-one``
+     - Add one to a constant, or subtract one where it would overflow
+   * - ``shift-amount``
+     - Add one to a constant shift
+   * - ``stuck-at``
+     - Tie a one-bit assignment to ``1'b0`` or ``1'b1``
+
+When rows have left the table, run ``python3 scripts/mutants.py draw --top-up``, which
+adds rows until each class has 15 again. Commit the draw before you run it.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Rows
+     - Killed
+     - Equivalent
+     - Waived
+     - Survived
+   * - ``unit-afb``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+   * - ``unit-canc``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``unit-comb``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``unit-ingress``
+     - 5
+     - 4
+     - 1
+     - 0
+     - 0
+   * - ``unit-qrd``
+     - 10
+     - 8
+     - 1
+     - 0
+     - 1
+   * - ``unit-sfb``
+     - 1
+     - 0
+     - 0
+     - 1
+     - 0
+   * - ``unit-snap``
+     - 3
+     - 2
+     - 0
+     - 1
+     - 0
+   * - ``unit-wbank``
+     - 5
+     - 4
+     - 1
+     - 0
+     - 0
+   * - total
+     - 30
+     - 24
+     - 3
+     - 2
+     - 1
+
+The first run left nine survivors. Three of them are now killed by new checks: the
+solver test compares both CORDICs with exact rotations of random vectors (worst error and
+mean error, which a wrong rounding term turns into a bias of several LSB), the analysis
+bank test bounds the mean error of every subband at half an output LSB, and the lane
+checker asserts that the deskew FIFO RAM is written only for an entry the FIFO takes.
+Three are proved equivalent by eqy (m09, m14 and m26). m22 and m23 change the reset value
+of a register that is reloaded on the first edge after reset, before anything reads it.
+They are waived because eqy compares the designs from matched register states, so it
+cannot show a changed reset value equivalent.
+
+m07 still survives. It rounds the Q4.14 solution of the back-substitution down instead of
+to nearest, which moves a weight by 2^-15. That is far below what the float QR-RLS
+reference can resolve, and only a bit-exact model of the back-substitution would catch
+it, so ``make mutants`` fails on it.
+
+A full run of the table took 36 minutes of wall time and 64 minutes of CPU time on an
+8-core machine shared with other jobs, against a target of 15 minutes. It has not been
+timed on an idle machine.
+
 Planned cases
 -------------
 
@@ -167,3 +333,5 @@ Planned cases
 * A directed CORDIC overflow at the top level, to drive ``SOLVER_STATUS.FAULT`` and its
   interrupt.
 * The adaptive tests on the small build, other than ``adp_converge``, and more seeds.
+* A bit-exact check of the back-substitution rounding in the solver test, to catch
+  mutant m07.
