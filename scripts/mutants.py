@@ -183,8 +183,8 @@ def operators(code, one_bit):
     expr_start = assign.end() if assign else 0
     scan = cast_mask(code)
 
-    def sites(name, pattern, repl, text=None):
-        for match in re.finditer(pattern, text or scan):
+    def sites(name, pattern, repl):
+        for match in re.finditer(pattern, scan):
             if match.start() >= expr_start:
                 new = code[:match.start()] + repl(match) + code[match.end():]
                 if new != code:
@@ -506,10 +506,13 @@ def run_mutant(folder, row, make_jobs, timeout):
     proof = PROOFS / f"{row['id']}.eqy"
     proved = False
     if sim_passed and proof.exists():
-        result = subprocess.run(["eqy", "-f", str(proof), "-d", "eqy", "-j", str(make_jobs)],
-                                cwd=folder, capture_output=True, text=True)
-        (folder / "eqy.log").write_text(result.stdout + result.stderr)
-        proved = result.returncode == 0
+        try:
+            result = subprocess.run(["eqy", "-f", str(proof), "-d", "eqy", "-j", str(make_jobs)],
+                                    cwd=folder, capture_output=True, text=True, timeout=timeout)
+            (folder / "eqy.log").write_text(result.stdout + result.stderr)
+            proved = result.returncode == 0
+        except subprocess.TimeoutExpired:
+            (folder / "eqy.log").write_text("wall-clock time-out\n")
         seconds = time.time() - start
     return state, sim_passed, (reason, proved), seconds
 
