@@ -321,9 +321,9 @@ to nearest, which moves a weight by 2^-15. That is far below what the float QR-R
 reference can resolve, and only a bit-exact model of the back-substitution would catch
 it, so ``make mutants`` fails on it.
 
-A full run of the table took 36 minutes of wall time and 64 minutes of CPU time on an
-8-core machine shared with other jobs, against a target of 15 minutes. It has not been
-timed on an idle machine.
+A full run of the table took 21 minutes of wall time and 67 minutes of CPU time on an
+8-core machine shared with other jobs (load average about 15), against a target of 15
+minutes. It has not been timed on an idle machine.
 
 Planned cases
 -------------
