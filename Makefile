@@ -91,6 +91,13 @@ test:
 formal:
 	bash scripts/run_formal.sh
 
+# One-line RTL mutants, each on its own copy of rtl/ (dv/mutants/table.tsv)
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 )))
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --make-jobs 2 --build $(BUILD)
+
 clean:
 	rm -rf $(BUILD)
 

@@ -49,5 +49,6 @@ bind dln_ingress_lane dln_ingress_lane_chk #(
     .mark_phase_q          (mark_phase_q),
     .lane_wbank_underrun   (lane_wbank_underrun),
     .lane_wbank_overrun    (lane_wbank_overrun),
-    .lane_wbank_missed_mark(lane_wbank_missed_mark)
+    .lane_wbank_missed_mark(lane_wbank_missed_mark),
+    .fifo_ram_wr_en        (u_fifo.ram_wr_en)
 );
