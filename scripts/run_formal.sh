@@ -8,7 +8,7 @@ mkdir -p "$build/formal"
 out=$(cd "$build/formal" && pwd)
 
 # Tools the proofs need
-for tool in sby yosys yosys-smtbmc yices-smt2 yosys-abc; do
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla yosys-abc; do
   if ! command -v "$tool" > /dev/null; then
     echo "formal: required tool $tool is not available"
     exit 1

@@ -3,7 +3,7 @@
 set -uo pipefail
 
 build=${BUILD:-build}
-jobs=${TEST_JOBS:-4}
+jobs=${TEST_JOBS:-$(nproc)}
 logs="$build/logs"
 mkdir -p "$logs"
 
