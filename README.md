@@ -34,30 +34,34 @@ Both run one element sample per cycle at 460.8 MHz.
 - 256-tap prototype, 32 subbands decimated by 16, pipelined 32-point FFT and inverse FFT
 - 4 user and 8 auxiliary beams in every subband (768 complex multiply-accumulates per
   cycle in the large build), true-time delay by per-subband weights
-- Double-banked weight tables with commits per beam at a sample time, refusal codes,
-  cancels and re-sync handling
+- Double-banked weight tables in register-file macros, written beat by beat through a
+  per-bit write mask, with commits per beam at a sample time, refusal codes, cancels and
+  re-sync handling
 - Per-subband QRD-RLS interference cancellation with up to eight auxiliary beams per
   user beam: randomized snapshot frames, a folded CORDIC array of one boundary and eight
   internal cells, Newton-Raphson back-substitution, weight posts every 64 rounds, freeze
-  on saturation or fault
+  on saturation or fault, solver restarts at adapt resets, auxiliary-set switches (only
+  for beams that use a changed auxiliary beam) and mask or calibration commits
 - Block-based skid buffer per beam with counted drops and discontinuity flags
 - Per-beam power meter at the beamformer and canceller outputs over 2^n frames
 
 ## Running
 
 ```
-make lint elab test
+make lint elab test formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs the Yosys
 structural check, and `make test` runs every unit and top-level test and ends with a pass
 and fail count. `make formal` runs the SymbiYosys proofs of the deskew FIFO, skid buffer,
-commit controller, AXI loader and issue schedule (all unbounded, about four minutes).
-`make proto` regenerates the prototype table, and `make synth` runs the
-RAM wrapper check (`make ram-check`) and the unit synthesis and timing. The tests need
-Verilator 5, slang, Yosys, Python 3 with NumPy and SciPy. The documents are in `doc/`: the
-interface specification, the microarchitecture, the filter bank design, the design review
-and the verification plan. The C register header is `sw/dln_regs.h`.
+commit controller, AXI loader and issue schedule (all unbounded). `make mutants` runs the
+table of 30 deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a copy of
+`rtl/` against the test that must catch it. `make proto` regenerates the prototype table,
+and `make synth` runs the RAM wrapper check (`make ram-check`) and the unit synthesis and
+timing. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
+Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
+specification, the microarchitecture, the filter bank design, the design review and the
+verification plan. The C register header is `sw/dln_regs.h`.
 
 ## Measured results
 
@@ -69,6 +73,7 @@ Each figure is printed by the named test as a `MEASURE` line when `make test` ru
 | Element-to-beam latency, modem ready | 512 cycles or less | 337 cycles | 334 cycles | `make top TEST=dp_smoke` |
 | Latency change across commits and re-syncs | none | none | none | `make top TEST=dp_passthru`, `dp_resync`, `dp_soak` |
 | Commits every 50 us with shadow loads, all beams running: lost or repeated samples | none | none in 34,860 blocks | not run | `make top TEST=dp_soak` |
+| Commits every 50 us (re-points with the auxiliary set) while every beam adapts: lost or repeated samples | none | none in 4 x 17,726 blocks | none in 2 x 16,892 blocks | `make top TEST=adp_soak` |
 | Steered beam against the float model | -60 dB or better | -63.6 dB (worst beam) | -63.4 dB | `make top TEST=ctl_steer` |
 | Analysis bank error, wideband | 70 dB below signal | 72.7 dB | not run | `make unit-afb` |
 | Synthesis bank reconstruction, wideband | 60 dB below signal | 75.1 dB | not run | `make unit-sfb` |
@@ -76,6 +81,8 @@ Each figure is printed by the named test as a `MEASURE` line when `make test` ru
 | Output SINR after 256 updates, two interferers 30 dB above noise, below the optimum for the same auxiliary subspace | within 3 dB | 0.8 to 0.9 dB (full band), 1.5 to 2.0 dB (in band) | 0.3 dB | `make top TEST=adp_converge` |
 | Re-convergence after an auxiliary-set switch, below the optimum | within 3 dB after 256 updates | 2.0 to 3.0 dB after 150 to 198 updates | not run | `make top TEST=adp_auxswitch` |
 | Output SINR after 256 updates, two CW interferers 1.8 MHz apart in one subband, below the optimum | within 3 dB | 0.8 to 1.0 dB (full band), 1.7 to 2.3 dB (in band) | 0.2 to 0.3 dB | `make top TEST=adp_twotone` |
+| Dip before the first post after a calibration commit that changes every phase, and SINR after it, below the optimum | within 3 dB after 256 updates | dip 16.6 to 20.5 dB, then 0.7 to 0.9 dB (full band), 1.5 to 1.9 dB (in band) | dip 17.8 to 19.4 dB, then 0.2 to 0.4 dB | `make top TEST=adp_calrestart` |
+| Dip before the first post after an element mask with the auxiliary weights unchanged, and SINR after it, below the optimum for the masked array | within 3 dB after 256 updates | dip 17.0 to 21.9 dB, then 3.3 to 4.1 dB (in band), missed | dip 24.9 to 27.5 dB, then 4.8 to 5.0 dB (in band), missed | `make top TEST=adp_mask` |
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
 
 Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
@@ -105,7 +112,7 @@ an earlier run without that step.
 - Masking an element while a beam's canceller is converged lowers that beam's SINR by 17 to
   22 dB (large build) and 25 to 28 dB (small build) until the first post after the solver's
   restart (up to 114 rounds), because the canceller keeps the weights solved for the old
-  array until then (`make top TEST=adp_mask`).
+  array until then (`make top TEST=adp_mask`). A calibration commit behaves the same way.
 - The 3 dB SINR target is met with users at about 11 dB in-band SNR. With a user at about
   27 dB the block, like a float RLS, ends about 15 dB below the optimum after 256 updates.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
@@ -117,6 +124,14 @@ an earlier run without that step.
   longer null the users and the restarted solver cancels part of them. A float RLS and the
   Wiener solution with the user present end as far below, so `adp_mask` fails in both
   builds.
-- Not built yet: coverage, the mutant table and
-  run, layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests run
-  the large build only.
+- Mutant m07 survives `make mutants`: rounding the back-substitution solution down instead
+  of to nearest moves a weight by 2^-15, which the float RLS reference cannot resolve. It
+  needs a bit-exact back-substitution check and is listed in `dv/known_issues.list`.
+- Two mutants (m22, m23) are waived: each changes the reset value of a register that is
+  reloaded on the first edge after reset, which eqy cannot compare.
+- A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
+  ever posting, so it runs without cancellation until the re-points slow down
+  (`make top TEST=adp_soak`, `adp_fastrestart`).
+- Not built yet: layout (`make pnr`) and the gate-level run. Coverage is measured by
+  `make coverage` but is not part of CI. The analysis and synthesis unit tests run the large
+  build only.
