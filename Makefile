@@ -23,7 +23,7 @@ endif
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS   := $(sort $(basename $(notdir $(wildcard dv/top/tests/*.cfg))))
 
-.PHONY: all lint elab test coverage unit top proto synth ram-check clean FORCE
+.PHONY: all lint elab test coverage unit top proto synth ram-check formal clean FORCE
 
 CFG         ?= large
 TEST        ?= smoke
@@ -97,6 +97,17 @@ test:
 # The same suite on instrumented builds, then the RTL coverage report
 coverage:
 	JOBS=$(JOBS) bash scripts/coverage.sh $(BUILD)/coverage
+
+# SymbiYosys proofs at small sizes (dv/formal/<name>/<name>.sby)
+formal:
+	bash scripts/run_formal.sh
+
+# One-line RTL mutants, each on its own copy of rtl/ (dv/mutants/table.tsv)
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 )))
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --make-jobs 2 --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

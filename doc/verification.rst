@@ -83,6 +83,22 @@ Top-level tests
      - both
      - Reset at power-on and in mid-traffic, an access on every port right after
        ``INIT_DONE``
+   * - ``dp_reset_busy``
+     - both
+     - Reset with lanes streaming, a burst in flight, a register access in its access phase,
+       beams adapting, a commit pending and the modem stalled; no port ready during reset and
+       the sweep, a transfer on every port in the first open cycle, ``irq_o`` low and
+       ``sync_i`` ignored, the whole register map at reset, then pass-through, steered and
+       cleared beams against the reference model with the latency unchanged
+   * - ``dp_slip``
+     - both
+     - One lane pauses and another skips samples by one and by several samples, counts and
+       ``LANE_ERR`` at the expected slot, beams off until the re-sync and clean after it,
+       nothing counted with ``LANE_MARK_PERIOD`` at 0
+   * - ``dp_markgap``
+     - both
+     - Lost beats at expected mark slots among ordinary gaps and a link drop, gaps and missed
+       marks only, ``LANE_MARK_PERIOD`` values 64, 90 and 33
    * - ``dp_resync``
      - both
      - Re-sync while running, old blocks delivered or counted, ``DISC`` on the new timeline
@@ -96,6 +112,17 @@ Top-level tests
    * - ``ctl_regs``
      - both
      - Reset values, access rules, W1C and read-to-clear counters
+   * - ``ctl_regs2``
+     - both
+     - Every register of the build: reset values, read-write fields and reserved bits,
+       read-only writes, every word outside the map and misaligned addresses, wait states,
+       W1C bits and ``irq_o``, read-to-clear counters (gaps under repeated reads, beamformer
+       saturation, dropped blocks, posts, held subbands, skips)
+   * - ``ctl_power``
+     - both
+     - Beam powers at the beamformer and canceller outputs against the float chain for 1024-
+       and 64-frame measurements, report time, a length change and a re-sync in mid-measurement,
+       and the canceller output of an adapting beam against the least-squares residual
    * - ``ctl_axi_read``
      - both
      - Reads answered with SLVERR beats
@@ -137,36 +164,333 @@ Top-level tests
      - Two interferers 30 dB above the noise, output SINR against the optimum for the same
        auxiliary subspace after 256 updates
    * - ``adp_auxswitch``
-     - large
+     - both
      - Auxiliary-set switch while converged, zeroing from the switch frame, re-convergence
    * - ``adp_zeroaux``
-     - large
+     - both
      - All-zero auxiliary input, weights held, no fault
    * - ``adp_burst``
-     - large
+     - both
      - Saturating burst, skipped snapshots, frozen weights, recovery after a reset
    * - ``adp_reset_window``
-     - large
+     - both
      - Adapt reset inside the beam's post window
    * - ``adp_mask``
-     - large
-     - Element masked while converged, dip and recovery
+     - both
+     - Element masked while converged at ``LAMBDA_SHIFT`` 9: the dip with the kept weights
+       until the first post, and the SINR against the optimum for the masked array no later
+       than 256 updates after the mask
+   * - ``adp_calrestart``
+     - both
+     - The same for a calibration commit that turns every element's phase
    * - ``adp_edge``
-     - large
+     - both
      - Interferer on a subband edge
+   * - ``adp_twotone``
+     - both
+     - Two CW interferers 1.8 MHz apart in one subband, SINR against the optimum after 256
+       updates
+   * - ``adp_fault``
+     - both
+     - A burst below full scale on an auxiliary beam's direction that overflows the solver
+       without a skip: ``FAULT``, ``FAULTS``, the interrupt, frozen weights, recovery after a
+       reset
+   * - ``adp_repoint_aux``
+     - both
+     - Re-point of one beam with ``AUX_CHANGED`` naming only its own auxiliary beams: the
+       other beams never wait and keep their SINR, the re-pointed beam is zeroed and
+       converges again
+   * - ``adp_combo``
+     - both
+     - A mask, a re-point and an auxiliary switch in one commit: the re-pointed beam zeroed,
+       the others keep their weights until their first post
+   * - ``adp_fastrestart``
+     - both
+     - Adapt resets, auxiliary restarts and mask restarts every 24 rounds: zeros or kept
+       weights as stated, and a post within the restart spacing after the last one
+   * - ``adp_soak``
+     - both
+     - Re-point with the auxiliary set every 50 us while every beam adapts: every block
+       delivered, commits accepted, the re-pointed beam its main beam alone, the other
+       beams never waiting and keeping their SINR
 
 The adaptive checks in ``dv/py`` fit the weights the block applies from its output and
 compare the output SINR with the Wiener optimum per subband (computed without the desired
 user) and with a float exponentially weighted RLS run on the same snapshots.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal/<name>``. Each harness
+instantiates one unmodified RTL module, at reduced parameters where it has them, drives its
+inputs freely within the rules that the module's neighbours keep, and states the properties
+as immediate assertions. Reset can be asserted in any cycle. Every proof is unbounded: it closes by
+k-induction at the depth given below, helped by invariants (the ``h_`` assertions) that tie
+the harness counters to the module's pointers and entries. A cover task per harness reaches a
+delivered tracked entry, a full buffer, a cancel or a second pass, so that the assertions are
+not vacuous. The target prints each task as it runs and a summary with its time, and it fails
+on a failed, undecided or timed-out task (400 s each, set by ``FORMAL_TIMEOUT``) and on a
+missing tool.
+
+Order and loss are proved with a tracked entry. The harness picks any entry as it is
+written, counts the entries ahead of it, and checks that the entry is still inside until that
+count reaches zero and then leaves with its own data. Because the pick is free, the proof
+covers every entry, and an entry lost, duplicated or reordered would shift the tracked one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Module and size
+     - Properties
+     - Depth
+     - Time
+   * - ``deskew``
+     - ``dln_deskew_fifo``, 32 entries of 33 bits (full size)
+     - Level within 0 to 32, full and empty flags equal to an independent count, a tracked
+       entry stays inside and is read out in order with its data
+     - 3
+     - 2 s
+   * - ``skid``
+     - ``dln_sfb_skid`` (full size, 64 beats)
+     - At most 64 beats unread, ``room`` exactly when at most 48 are, a tracked beat leaves in
+       order with its data, a tracked block leaves as 16 beats with its own time tag, epoch,
+       transition and discontinuity flags and ``tlast`` on beat 15, a written beat waits at
+       most 64 cycles with ``tready`` high before it is taken
+     - 3
+     - 48 s
+   * - ``commit``
+     - ``dln_commit_ctrl``, one user beam (four targets and four entries), two elements
+     - No two entries share a target, an entry's targets leave only together, no target
+       becomes pending and neither the mask shadow nor an epoch changes without an accepted
+       request or an applied commit, a refused request accepts nothing, an accepted commit
+       lies on a frame boundary at least ``COMMIT_MIN_LEAD`` ahead of a running time base,
+       each target shows its commit's time, generation and epoch unchanged until it applies,
+       no commit is still waiting once its own time base has passed T + 1, the epoch is taken
+       on the apply, the auxiliary change mask shown is the one accepted with the waiting
+       auxiliary set commit, a calibration or mask switch is reported the next cycle with its
+       own time and generation, a successful cancel removes every entry that it names, and a
+       commit removed by a cancel or a sync pulse leaves with its whole entry
+     - 2
+     - 69 s
+   * - ``loader``
+     - ``dln_axi_loader``, one user beam, one auxiliary beam, four elements
+     - One burst at a time, exactly one response per accepted burst with its ID and held
+       until taken, OKAY exactly when the burst passes an independent check of region,
+       form, pending target and strobes, the target open from address acceptance to the
+       response, table writes only from an accepted burst after its last beat and before
+       its response and only into its own target, the response at most ``AWLEN`` + 3 cycles
+       after the last beat
+     - 3
+     - 3 s
+   * - ``snap``
+     - ``dln_snap`` issue stream, two user beams, one auxiliary beam
+     - Consecutive passes of any one problem exactly 128 cycles apart and in pass order,
+       issues only for existing problems, skips only on pass 0, at most one restart pulse
+       per cycle and each right before its beam's first pass-0 issue
+     - 4
+     - 4 s
+
+The times are from one run of the whole target (246 s with the cover tasks) on a shared,
+heavily loaded machine. The harnesses assume what the neighbours guarantee. The deskew FIFO
+is never written full without a pop nor popped empty. The skid buffer admits a block only with
+``room`` and is written only with reserved beats, at any rate. The commit controller sees a
+commit time that has been steady for two cycles (the register file's wait state), never a
+commit and a cancel together, a time base below 2^63, and targets that apply on the sample
+whose time and generation match, as the ingress does. The loader sees an AXI master that holds
+its address and beats until they are taken, and a commit controller that never accepts a
+target with an open write.
+
+Each property also runs as a concurrent assertion in the unit checkers, in the unit and
+top-level tests: the deskew properties in ``dln_ingress_lane_chk``, the skid buffer's in
+``dln_sfb_chk``, the commit controller's and loader's in ``dln_wbank_chk`` and the issue
+schedule's in ``dln_snap_chk``. In simulation the tracker takes the next entry after the
+previous one has left, instead of a free pick. The beamformer applies beam and auxiliary
+commits by frame tag after its pipeline delay, so in simulation the check that a commit is
+never late is made for the calibration and mask targets only, and the beam targets rely on
+the top-level epoch checks.
+
+The proofs leave some things out. The commit cover task does not reach an applied commit,
+because T lies at least 64 samples ahead and a bounded search that deep is too slow, so the
+applied case is shown by the weight bank unit test. The skid buffer's admit-or-drop decision is
+combinational in ``dln_sfb_chan`` and is checked by its assertions in simulation, not proved.
+The solver's own use of the issue stream is not part of the ``snap`` proof.
+
+To run one proof by hand, for example the skid buffer, use
+``cd dv/formal/skid && sby -f -d ../../../build/formal/skid_prove skid.sby prove``.
+
+Mutants
+-------
+
+The mutant table checks that the tests catch faults in the logic they cover. It holds 30
+deliberate one-line faults in the RTL, each with the test that must catch it. A fault is
+only ever applied to a copy of ``rtl/``, never to the product RTL. ``dv/mutants/table.tsv``
+gives for every row the file and line, the class (control or data), the operator, the
+test, the old and new text, the result of the last run and, for a waived row, the reason.
+
+Run the table with ``make mutants``. For every row, ``scripts/mutants.py`` copies ``rtl/``
+to ``build/mutants/<id>/``, replaces the line, builds the named test against the copy and
+runs it. It also runs every named test once on an unmodified copy. ``MUTANT_JOBS`` rows
+run at a time (half the cores by default), each build with two threads, and the script
+prints one line per row as it finishes and a summary at the end. The results are written
+back into the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - killed
+     - The test fails (``TEST FAILED``, an assertion, a mismatch or the cycle watchdog)
+       where the unmodified RTL passes
+   * - equivalent
+     - The test passes and the row's eqy script in ``dv/mutants/proofs/`` proves the
+       mutated RTL equivalent to the product RTL
+   * - waived
+     - The test passes and the row holds the reason (at most two rows)
+   * - survived
+     - The test passes with no proof or waiver, or the run hit the wall-clock time-out
+
+The target fails on a survivor, on a baseline that fails, and on more than two waivers.
+A build error is never a kill. A row whose mutant does not build, or whose line is gone
+from the RTL, leaves the table for ``dv/mutants/retired.tsv``. The script finds a row's
+line by its old text within 60 lines of the recorded number. Note that when a unit test's
+check script fails on the unmodified RTL but its simulation passes, the mutants of that
+test are judged on the simulation alone, and a warning says so.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``python3 scripts/mutants.py draw`` lists every line of ``rtl/*.sv`` that an operator can
+change. It leaves out the generated prototype package, the synthesis-only macro branches
+of the RAM wrappers, declarations, constant tables and constant functions, loop headers,
+generate conditions and flop reset conditions. Each line is classed as control
+(conditions, enables, handshakes, state, counters and addresses) or data. ``shuf`` orders
+the lines with the committed random source ``dv/mutants/random_source.bin``, and the first
+15 lines of each class are taken. The operator of a line is drawn, seeded by its file,
+number and text, from those that fit it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - ``invert-cond``
+     - Negate an ``if`` condition, or drop a ``!`` or ``~``
+   * - ``drop-enable``
+     - Replace an enable condition with ``1'b1``
+   * - ``and-or``
+     - Swap ``&&`` and ``||``, or ``&`` and ``|``
+   * - ``eq-ne``
+     - Swap ``==`` and ``!=``
+   * - ``lt-le``
+     - Swap ``<`` and ``<=``, or ``>`` and ``>=``
+   * - ``add-sub``
+     - Swap ``+`` and ``-``
+   * - ``swap-operands``
+     - Swap the operands of ``-`` or of a comparison, or the arms of ``?:``
+   * - ``off-by-one``
+     - Add one to a constant, or subtract one where it would overflow
+   * - ``shift-amount``
+     - Add one to a constant shift
+   * - ``stuck-at``
+     - Tie a one-bit assignment to ``1'b0`` or ``1'b1``
+
+When rows have left the table, run ``python3 scripts/mutants.py draw --top-up``, which
+adds rows until each class has 15 again. Commit the draw before you run it.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Rows
+     - Killed
+     - Equivalent
+     - Waived
+     - Survived
+   * - ``unit-afb``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+   * - ``unit-canc``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``unit-comb``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``unit-ingress``
+     - 5
+     - 4
+     - 1
+     - 0
+     - 0
+   * - ``unit-qrd``
+     - 10
+     - 8
+     - 1
+     - 0
+     - 1
+   * - ``unit-sfb``
+     - 1
+     - 0
+     - 0
+     - 1
+     - 0
+   * - ``unit-snap``
+     - 3
+     - 2
+     - 0
+     - 1
+     - 0
+   * - ``unit-wbank``
+     - 5
+     - 4
+     - 1
+     - 0
+     - 0
+   * - total
+     - 30
+     - 24
+     - 3
+     - 2
+     - 1
+
+The first run left nine survivors. Three of them are now killed by new checks: the
+solver test compares both CORDICs with exact rotations of random vectors (worst error and
+mean error, which a wrong rounding term turns into a bias of several LSB), the analysis
+bank test bounds the mean error of every subband at half an output LSB, and the lane
+checker asserts that the deskew FIFO RAM is written only for an entry the FIFO takes.
+Three are proved equivalent by eqy (m09, m14 and m26). m22 and m23 change the reset value
+of a register that is reloaded on the first edge after reset, before anything reads it.
+They are waived because eqy compares the designs from matched register states, so it
+cannot show a changed reset value equivalent.
+
+m07 still survives. It rounds the Q4.14 solution of the back-substitution down instead of
+to nearest, which moves a weight by 2^-15. That is far below what the float QR-RLS
+reference can resolve, and only a bit-exact model of the back-substitution would catch
+it. It is listed in the known issues, so ``make mutants`` reports it without failing.
+
+A full run of the table took 21 minutes of wall time and 67 minutes of CPU time on an
+8-core machine shared with other jobs (load average about 15), against a target of 15
+minutes. It has not been timed on an idle machine.
+
 Planned cases
 -------------
 
-* Two CW interferers 1.8 MHz apart in one subband at the top level (the snapshot unit's
-  own test covers the snapshot choice).
-* A directed CORDIC overflow at the top level, to drive ``SOLVER_STATUS.FAULT`` and its
-  interrupt.
-* The adaptive tests on the small build, other than ``adp_converge``, and more seeds.
+* The adaptive tests on more seeds.
+* A bit-exact check of the back-substitution rounding in the solver test, to catch
+  mutant m07.
 
 Coverage
 --------

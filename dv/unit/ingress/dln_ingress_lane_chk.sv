@@ -2,6 +2,7 @@
 
 module dln_ingress_lane_chk #(
     parameter int unsigned FIFO_DEPTH   = 32,
+    parameter int unsigned ENTRY_W      = 33,
     parameter int unsigned MARK_PHASE_W = 15
 ) (
     input logic clk_i,
@@ -16,6 +17,8 @@ module dln_ingress_lane_chk #(
     input logic fifo_rd,
     input logic fifo_full,
     input logic fifo_empty,
+    input logic [ENTRY_W-1:0] fifo_wr_entry,
+    input logic [ENTRY_W-1:0] fifo_rd_entry_p0,
     input logic lane_align_overrun,
     input logic beat_accept,
     input logic align_lane_check,
@@ -23,12 +26,21 @@ module dln_ingress_lane_chk #(
     input logic [MARK_PHASE_W-1:0] mark_phase_q,
     input logic lane_wbank_underrun,
     input logic lane_wbank_overrun,
-    input logic lane_wbank_missed_mark
+    input logic lane_wbank_missed_mark,
+    input logic fifo_ram_wr_en
 );
 
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1) + 1;
 
   logic [LEVEL_W-1:0] level_q;
+  logic               push;
+  logic               pop;
+  logic               track_take;
+  logic               track_leave;
+  logic               track_q;
+  logic [LEVEL_W-1:0] track_ahead_q;
+  logic [ENTRY_W-1:0] track_entry_q;
+  logic               track_check_q;
 
   // Keep an independent fill level
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -40,6 +52,41 @@ module dln_ingress_lane_chk #(
       level_q <= level_q + LEVEL_W'(fifo_wr) - LEVEL_W'(fifo_rd);
     end
   end
+
+  // Track one entry at a time from its write to the read that returns it
+  assign push = fifo_wr & ~align_lane_flush;
+  assign pop = fifo_rd & ~align_lane_flush;
+  assign track_take = push & ~track_q;
+  assign track_leave = track_q & pop & (track_ahead_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q       <= 1'b0;
+      track_ahead_q <= '0;
+      track_entry_q <= '0;
+      track_check_q <= 1'b0;
+    end else begin
+      track_check_q <= track_leave;
+      if (align_lane_flush) begin
+        track_q <= 1'b0;
+      end else if (track_take) begin
+        track_q       <= 1'b1;
+        track_ahead_q <= level_q - LEVEL_W'(pop);
+        track_entry_q <= fifo_wr_entry;
+      end else if (track_leave) begin
+        track_q <= 1'b0;
+      end else if (track_q && pop) begin
+        track_ahead_q <= track_ahead_q - LEVEL_W'(1'b1);
+      end
+    end
+  end
+
+  // Check that the tracked entry stays inside and comes out in order with its data
+  a_entry_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) track_q |-> track_ahead_q < level_q);
+  a_entry_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      track_check_q |-> fifo_rd_entry_p0 == track_entry_q);
 
   // Check the level against the FIFO flags
   a_level_bound :
@@ -92,5 +139,10 @@ module dln_ingress_lane_chk #(
   a_released_lane_steady :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_req && !align_lane_flush |-> fifo_wr && fifo_rd);
+
+  // Check that the FIFO RAM is written only for an entry the FIFO takes
+  a_ram_write_pushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fifo_ram_wr_en |-> fifo_wr && !align_lane_flush);
 
 endmodule

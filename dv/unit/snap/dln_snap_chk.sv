@@ -15,6 +15,7 @@ module dln_snap_chk
 
     input dln_qrd_issue_t                         snap_qrd_issue,
     input logic           [N_USER-1:0]            snap_qrd_reset,
+    input logic           [N_USER-1:0]            snap_top_keep,
     input logic           [N_USER-1:0]            snap_wbank_skip,
     input logic           [N_USER-1:0][N_AUX-1:0] wbank_snap_aux_sel,
 
@@ -30,7 +31,12 @@ module dln_snap_chk
     input logic [    N_PROB-1:0]             filled_set,
     input logic [    N_USER-1:0][       1:0] restart_state,
     input logic                              issue_first_p0,
-    input logic                              issue_hold_p0
+    input logic                              issue_hold_p0,
+    input logic                              issue_first_p2,
+    input logic                              issue_settle_p2,
+    input logic                              change_run_q,
+    input logic                              settle_frame_p0,
+    input logic                              change_restart_p0
 );
 
   localparam int unsigned ROUND = QRD_N_PASS * QRD_N_SLOT;
@@ -40,6 +46,7 @@ module dln_snap_chk
   logic        [ROUND_W-1:0]            cycle_q;
   logic                                 settled_q;
   logic        [ N_USER-1:0][N_AUX-1:0] sel_q;
+  logic                                 settling_q;
   logic        [ROUND_W-1:0]            slot_now;
   int unsigned                          beam_now;
 
@@ -57,7 +64,8 @@ module dln_snap_chk
   end
 
   always_ff @(posedge clk_i) begin
-    sel_q <= wbank_snap_aux_sel;
+    sel_q    <= wbank_snap_aux_sel;
+    settling_q <= issue_first_p2 && issue_settle_p2;
   end
 
   assign slot_now = {snap_qrd_issue.pass, snap_qrd_issue.problem};
@@ -71,7 +79,8 @@ module dln_snap_chk
     snap_qrd_issue.valid == (settled_q && (32'(snap_qrd_issue.problem) < N_PROB)))
   else $error("snap: issue valid wrong for problem %0d", snap_qrd_issue.problem);
 
-  // Skip only on a pass-0 issue, and count every one that is not held for a restart
+  // Skip only on a pass-0 issue, and count every one that is not held for a restart or taken
+  // from a settling frame
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     snap_qrd_issue.skip |-> snap_qrd_issue.valid && (snap_qrd_issue.pass == '0))
   else $error("snap: skip outside a pass-0 issue");
@@ -83,7 +92,7 @@ module dln_snap_chk
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_first_p0 && !issue_hold_p0 |-> ##ISSUE_LAT
-          (snap_qrd_issue.skip && (beam_now == u)) == snap_wbank_skip[u])
+          (snap_qrd_issue.skip && !settling_q && (beam_now == u)) == snap_wbank_skip[u])
     else $error("snap: skip of beam %0d not counted", u);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -109,6 +118,22 @@ module dln_snap_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(snap_qrd_reset))
   else $error("snap: two restart pulses in one cycle");
+
+  // Keep the canceller weights only at a restart
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (snap_top_keep & ~snap_qrd_reset) == '0)
+  else $error("snap: keep flag without a restart");
+
+  // Settling frames and restart frames belong to an open run, and are never the same frame
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    settle_frame_p0 || change_restart_p0 |-> change_run_q && capture_frame_start_p0)
+  else $error("snap: settling or restart frame outside a calibration or mask run");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(settle_frame_p0 && change_restart_p0))
+  else $error("snap: frame both settling and restarting");
+
+  // Snapshots of settling frames leave as skips
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settling_q |-> snap_qrd_issue.skip)
+  else $error("snap: settling snapshot issued without skip");
 
   // Held issues leave as skips
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -151,6 +176,70 @@ module dln_snap_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     capture_round_start_p0 |-> capture_frame_start_p0)
   else $error("snap: round started inside a frame");
+
+  // Follow the passes of every problem: consecutive passes exactly 128 cycles apart, in pass order
+  localparam int unsigned PASS_GAP = QRD_N_SLOT;
+  localparam int unsigned GAP_W = $clog2(PASS_GAP) + 1;
+
+  logic [     GAP_W-1:0] gap_q           [N_PROB];
+  logic [QRD_PASS_W-1:0] last_pass_q     [N_PROB];
+  logic [    N_PROB-1:0] seen_q;
+  logic                  gaps_bounded;
+  logic                  issue_seen;
+  logic [     GAP_W-1:0] issue_gap;
+  logic [QRD_PASS_W-1:0] issue_last_pass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+      for (int p = 0; p < N_PROB; p++) begin
+        gap_q[p]       <= '0;
+        last_pass_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < N_PROB; p++) begin
+        if (snap_qrd_issue.valid && 32'(snap_qrd_issue.problem) == p) begin
+          seen_q[p]      <= 1'b1;
+          gap_q[p]       <= GAP_W'(1);
+          last_pass_q[p] <= snap_qrd_issue.pass;
+        end else if (seen_q[p] && gap_q[p] != '1) begin
+          gap_q[p] <= gap_q[p] + GAP_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    gaps_bounded = 1'b1;
+    for (int p = 0; p < N_PROB; p++) begin
+      if (seen_q[p] && gap_q[p] > GAP_W'(PASS_GAP)) begin
+        gaps_bounded = 1'b0;
+      end
+    end
+    issue_seen      = 1'b0;
+    issue_gap       = '0;
+    issue_last_pass = '0;
+    if (32'(snap_qrd_issue.problem) < N_PROB) begin
+      issue_seen      = seen_q[snap_qrd_issue.problem[$clog2(N_PROB)-1:0]];
+      issue_gap       = gap_q[snap_qrd_issue.problem[$clog2(N_PROB)-1:0]];
+      issue_last_pass = last_pass_q[snap_qrd_issue.problem[$clog2(N_PROB)-1:0]];
+    end
+  end
+
+  a_gap_min :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snap_qrd_issue.valid && issue_seen |-> issue_gap >= GAP_W'(PASS_GAP))
+  else $error("snap: problem %0d revisited after %0d cycles", snap_qrd_issue.problem, issue_gap);
+
+  a_gap_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gaps_bounded)
+  else $error("snap: a problem waited more than %0d cycles for its next pass", PASS_GAP);
+
+  a_pass_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snap_qrd_issue.valid && issue_seen |-> snap_qrd_issue.pass == issue_last_pass + QRD_PASS_W'(1))
+  else
+    $error("snap: problem %0d pass %0d out of order", snap_qrd_issue.problem, snap_qrd_issue.pass);
 
   // Keep the schedule length in step with the solver round
   if (ROUND != 1024) begin : g_round_check
