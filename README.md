@@ -134,6 +134,9 @@ an earlier run without that step.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- Not built yet: layout (`make pnr`) and the gate-level run. Coverage is measured by
-  `make coverage` but is not part of CI. The analysis and synthesis unit tests run the large
-  build only.
+- Not built yet: layout (`make pnr`) and the gate-level run. `make coverage` is not part of
+  CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
+  gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
+  point hit, and no complete run has been made since. Verilator gives package functions no
+  points, so their saturation arms are not measured. The analysis and synthesis unit tests
+  run the large build only.
