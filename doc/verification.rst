@@ -354,7 +354,8 @@ back into the table.
 The target fails on a survivor, on a baseline that fails, and on more than two waivers.
 A build error is never a kill. A row whose mutant does not build, or whose line is gone
 from the RTL, leaves the table for ``dv/mutants/retired.tsv``. The script finds a row's
-line by its old text within 60 lines of the recorded number. Note that when a unit test's
+line by its old text within 60 lines of the recorded number, or anywhere in the file
+where that text is unique. Note that when a unit test's
 check script fails on the unmodified RTL but its simulation passes, the mutants of that
 test are judged on the simulation alone, and a warning says so.
 

@@ -335,6 +335,11 @@ def locate(row):
     recorded = int(row["line"])
     hits = [number for number in range(max(1, recorded - WINDOW), min(len(lines), recorded + WINDOW) + 1)
             if code_part(lines[number - 1]).strip() == row["old"]]
+    if not hits:
+        # A line that moved further is still the row's line when its text is unique in the file
+        hits = [number for number in range(1, len(lines) + 1)
+                if code_part(lines[number - 1]).strip() == row["old"]]
+        hits = hits if len(hits) == 1 else []
     return min(hits, key=lambda number: abs(number - recorded)) if hits else None
 
 
