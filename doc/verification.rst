@@ -492,6 +492,8 @@ Planned cases
 * The adaptive tests on more seeds.
 * A bit-exact check of the back-substitution rounding in the solver test, to catch
   mutant m07.
+* A full-scale case in the synthesis bank test that drives an inverse FFT stage product to
+  its clip limit, to catch mutant m32.
 
 Coverage
 --------

@@ -6,7 +6,7 @@
 # and rtl/ the mutated copy.
 
 [gold]
-read_slang gold/dln_pkg.sv gold/dln_wbank_pkg.sv gold/dln_ram_1r1w.sv gold/dln_wbank_tables.sv --top dln_wbank_tables
+read_slang gold/dln_pkg.sv gold/dln_wbank_pkg.sv gold/dln_ram_pkg.sv gold/dln_ram_1r1w.sv gold/dln_wbank_tables.sv --top dln_wbank_tables
 hierarchy -top dln_wbank_tables
 proc
 flatten
@@ -18,7 +18,7 @@ hierarchy -top bank_choice
 prep -top bank_choice
 
 [gate]
-read_slang rtl/dln_pkg.sv rtl/dln_wbank_pkg.sv rtl/dln_ram_1r1w.sv rtl/dln_wbank_tables.sv --top dln_wbank_tables
+read_slang rtl/dln_pkg.sv rtl/dln_wbank_pkg.sv rtl/dln_ram_pkg.sv rtl/dln_ram_1r1w.sv rtl/dln_wbank_tables.sv --top dln_wbank_tables
 hierarchy -top dln_wbank_tables
 proc
 flatten
