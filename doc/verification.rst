@@ -482,6 +482,12 @@ to nearest, which moves a weight by 2^-15. That is far below what the float QR-R
 reference can resolve, and only a bit-exact model of the back-substitution would catch
 it. It is listed in the known issues, so ``make mutants`` reports it without failing.
 
+After later RTL changes five rows lost their lines (m20, m24, m27, m29 and m30, now in
+``dv/mutants/retired.tsv``) and m31 to m35 were drawn in their place. m31, m33, m34 and
+m35 are killed. m32 lowers the clip limit of an inverse FFT stage product by one bit and
+survives, because the synthesis bank test never drives a stage product to that limit. It
+is listed in the known issues too.
+
 A full run of the table took 21 minutes of wall time and 67 minutes of CPU time on an
 8-core machine shared with other jobs (load average about 15), against a target of 15
 minutes. It has not been timed on an idle machine.
