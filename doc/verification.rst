@@ -351,7 +351,8 @@ back into the table.
    * - survived
      - The test passes with no proof or waiver, or the run hit the wall-clock time-out
 
-The target fails on a survivor, on a baseline that fails, and on more than two waivers.
+The target fails on a survivor that is not listed as a known issue (``mutant:<id>`` in
+``dv/known_issues.list``), on a baseline that fails, and on more than two waivers.
 A build error is never a kill. A row whose mutant does not build, or whose line is gone
 from the RTL, leaves the table for ``dv/mutants/retired.tsv``. The script finds a row's
 line by its old text within 60 lines of the recorded number, or anywhere in the file
