@@ -16,15 +16,17 @@ WGT_FRAC = 12
 WGT_LIMIT = 7.9
 
 # Arithmetic of the back-substitution as the architecture document states it: the
-# reciprocal is within RECIP_REL of 1/r, every real product and the accumulation of a row
-# are within one R LSB each, and the solution is rounded to nearest at Q4.14.
+# reciprocal is within RECIP_REL of 1/r, the row sum is within ACC_LSB R LSB per auxiliary
+# beam of its exact value in each part, and each solution element is rounded to nearest at
+# Q4.14 before the rows above use it.
 RECIP_REL = 2.0 ** -13
 ACC_LSB = 1.0
 
-# The bias figure uses only elements whose accumulation term stays below 1/128 of a weight
-# LSB, so that the rounding of the final step is all that the mean can see.
+# The bias figure takes only elements whose row sum error stays below 1/128 of a weight
+# LSB, so that the mean sees the rounding of the last two steps and nothing else.
 BIAS_ACC_LIMIT = 1.0 / 128
 
+# Per build: user beams, auxiliary beams, pairs, seed
 BUILDS = {"large": (4, 8, 1400, 31), "small": (2, 4, 1400, 32)}
 
 
@@ -51,7 +53,16 @@ def solve(r, z, sel):
 
 
 def error_bound(r, w, sel, n):
-    """Worst error of each solution element from the stated arithmetic, in weight LSB."""
+    """Worst error of each weight part from the stated arithmetic, in weight LSB.
+
+    Row i forms (z_i - sum_j r_ij (w_j + e_j) + a) (1 + p) / r_ii + q, where e_j is the
+    error of a solved row below, a the row sum error (|a| <= sqrt(2) n ACC_LSB), p the
+    reciprocal error (|p| <= RECIP_REL) and q the Q4.14 rounding (|q| <= sqrt(2) 2^-15).
+    Subtracting the exact w_i leaves
+        |e_i| <= p |w_i| + (1 + p) (sum_j |r_ij| e_j + |a|) / r_ii + |q|,
+    and the Q4.12 rounding of the weight adds half a weight LSB to each part. The second
+    value returned is the share of the row sum error, which picks the bias set.
+    """
     e = np.zeros(n)
     acc = np.sqrt(2) * ACC_LSB * n
     for i in reversed(sel):
@@ -79,6 +90,7 @@ def make_problem(rng, n, sel, floor, kind):
         z = np.zeros(n, complex)
         m = len(sel)
         if m:
+            # Draw the selected block from a data matrix of the kind's spread
             if kind == "wide":
                 scales = 2.0 ** rng.uniform(-7, 7, m)
                 corr = 0.0
@@ -92,7 +104,10 @@ def make_problem(rng, n, sel, floor, kind):
             amp = {"big": 7.5, "bias": rng.uniform(0.5, 2.0)}.get(kind, rng.uniform(0.25, 4.0))
             w = amp * (rng.uniform(-1, 1, m) + 1j * rng.uniform(-1, 1, m))
             if kind == "big":
-                w = np.where(rng.uniform(size=m) < 0.5, w, amp * np.sign(w.real + 1e-9) + 1j * w.imag)
+                edge = rng.uniform(size=m) < 0.5
+                w = np.where(edge, np.copysign(amp, w.real) + 1j * w.imag, w)
+
+            # Scale to the kind's range and round to R LSB
             z_sub = sub @ w
             peak = max(np.max(np.abs(sub.view(float))), np.max(np.abs(z_sub.view(float))))
             if kind == "bias":
@@ -106,22 +121,19 @@ def make_problem(rng, n, sel, floor, kind):
             sub = sub * (target / peak)
             sub = np.round(sub.real) + 1j * np.round(sub.imag)
             np.fill_diagonal(sub, np.clip(np.round(np.diag(sub).real), 0, DIAG_MAX))
+
+            # Put one selected diagonal at or next to the floor
             if kind == "floor":
                 row = rng.integers(m)
                 sub[row, row] = max(0, floor + int(rng.choice([-1, 0, 0, 1, -floor, 3])))
+
             for a, i in enumerate(sel):
                 for b, j in enumerate(sel):
                     r[i, j] = sub[a, b]
-            w_full = np.zeros(n, complex)
-            w_full[sel] = w
             z_sel = r[np.ix_(sel, sel)] @ w
             z[sel] = np.round(z_sel.real) + 1j * np.round(z_sel.imag)
-            if kind == "top":
-                big = np.argmax(np.abs(z.view(float)))
-                scale = R_MAX / np.abs(z.view(float))[big]
-                if scale < 1:
-                    continue
-        # Unselected rows: a decayed diagonal and rotation noise, their columns zero above it
+
+        # Fill unselected rows with a decayed diagonal and rotation noise, columns zero above it
         for j in range(n):
             if j in sel:
                 continue
@@ -129,6 +141,8 @@ def make_problem(rng, n, sel, floor, kind):
             for k in range(j + 1, n):
                 r[j, k] = rng.integers(-400, 401) + 1j * rng.integers(-400, 401)
             z[j] = rng.integers(-2000, 2001) + 1j * rng.integers(-2000, 2001)
+
+        # Keep the problem only if every word and the solution fit their formats
         parts = np.concatenate([r.view(float).ravel(), z.view(float)])
         if np.max(np.abs(parts)) > R_MAX:
             continue
@@ -154,6 +168,7 @@ def write_build(folder, build):
         sel_mask = (1 << n_aux) - 1
         floor = 0x800
         for index in range(n_pairs):
+            # Open a window: next beam, its selection, sometimes a new floor after an idle round
             gap = 0
             if pair == 0:
                 beam = (beam + 1) % n_user
@@ -170,6 +185,8 @@ def write_build(folder, build):
                     floor = int(rng.choice([0x800, 0x800, 1, 2 ** int(rng.integers(4, 22)),
                                             int(rng.integers(1, 1 << 24))]))
                     gap = 1
+
+            # Add idle rounds and resets inside a solve
             if rng.uniform() < 0.03:
                 gap = max(gap, int(rng.integers(1, 3)))
             reset = int(index > 10 and rng.uniform() < 0.01)
@@ -177,6 +194,7 @@ def write_build(folder, build):
             reset_len = int(rng.integers(1, 6))
             sel = [a for a in range(n_aux) if (sel_mask >> a) & 1]
             f.write(f"P {beam} {pair} {sel_mask} {floor} {gap} {reset} {reset_at} {reset_len}\n")
+
             for slot in range(2):
                 kind = kinds[int(rng.integers(len(kinds)))]
                 if floor > 1 << 21 and kind in ("bias", "well", "big", "corr"):
@@ -188,6 +206,8 @@ def write_build(folder, build):
                 ideal = ideal_weight(w)
                 stats["problems"] += 1
                 stats["held"] += int(held)
+
+                # Write the rows as the array leaves them, then the float solution
                 for i in range(n_aux):
                     off = [r[i, i + 1 + k] if i + 1 + k < n_aux else 0 for k in range(n_aux - 1)]
                     words = [int(r[i, i].real)]

@@ -413,6 +413,7 @@ module tb_qrd_bsub_env
     $display("tb %s: longest start to done %0d cycles (limit %0d)", NAME, max_latency, ROUND);
     $display("tb %s: %0d weight parts checked, worst error %.3f of its bound", NAME, parts,
              worst_ratio);
+    $display("MEASURE bsub_%s_worst_error_of_bound %.3f", NAME, worst_ratio);
     $display("tb %s: %0d parts with a bound of %.1f LSB or less, worst error %.3f LSB", NAME,
              tight_parts, TIGHT_BOUND, worst_error);
     for (int part = 0; part < 2; part++) begin
@@ -424,6 +425,8 @@ module tb_qrd_bsub_env
       $display(
           "tb %s: %s parts, mean deviation from the documented rounding %.4f LSB, standard error %.4f (limit %.4f)",
           NAME, label, bias_ideal[part].mean(), bias_ideal[part].std_error(), BIAS_LIMIT);
+      $display("MEASURE bsub_%s_%s_rounding_bias_lsb %.4f", NAME, part == 0 ? "re" : "im",
+               bias_ideal[part].mean());
       if (bias_ideal[part].std_error() > BIAS_SE_LIMIT) begin
         fail($sformatf(
              "%s parts: standard error %.4f LSB is too large to judge a bias of %.4f",
