@@ -118,3 +118,64 @@ retires the entry once every target has reported.
 The ingress exports the time base (``running``, ``gen`` and the time of the sample popped
 in the current cycle) and pulses at each sync pulse and release, which the controller
 uses for its checks and for the re-sync cancellations.
+
+Solver back-substitution
+------------------------
+
+``dln_qrd_bsub`` solves ``R w = z`` for the two problems of a pair while a beam's post window
+is open. It takes the rows of both problems from the solver's state write-back stream, so
+it reads no state RAM of its own. Row ``i`` of both problems arrives during pass ``i``, in
+two consecutive cycles, and the rows of one problem are therefore one pass (128 cycles)
+apart. ``start_i`` is asserted with the last row of the second problem. The engine keeps
+two capture banks, selected by bit 0 of the pair index, so that the rows of the next pair
+can be captured while the current pair is solved. Only one pair is solved at a time, and
+both of its solutions leave within one round (1024 cycles) of its start, before the next
+start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``cap_valid_i``, ``cap_row_i``
+     - A captured row and its index ``i``
+   * - ``cap_bank_i``, ``cap_slot_i``
+     - Bit 1 and bit 0 of the problem index (pair parity and problem within the pair)
+   * - ``cap_diag_i``
+     - ``r_ii``, real and not negative
+   * - ``cap_off_i[k]``
+     - ``r_ij`` with ``j = i + 1 + k``, zero where ``j`` is past the last column
+   * - ``cap_z_i``
+     - ``z_i``
+   * - ``start_i``, ``start_beam_i``, ``start_pair_i``
+     - Start of the pair: user beam and pair index (subbands ``2 p`` and ``2 p + 1``)
+   * - ``aux_sel_i``, ``r_floor_i``
+     - ``AUX_SEL`` of every user beam as the solver holds it, and ``R_FLOOR``
+   * - ``done_o``, ``done_beam_o``, ``done_subband_o``
+     - One solution, one cycle per subband
+   * - ``done_held_o``, ``done_weight_o``
+     - The subband is held, and the canceller weights (complex Q4.12)
+
+R and z are 27-bit two's complement words in units of 2^-8 of a snapshot LSB, the unit of
+``DELTA`` and ``R_FLOOR``. Only the auxiliary beams that ``aux_sel_i`` selects for the
+started beam take part. The solution is that of the selected rows and columns, and the
+weights of the other auxiliary beams are zero. The rotations leave the column of an
+unselected beam zero above the diagonal, and its row can hold anything, including a zero
+diagonal, so the engine must not use it. A subband is held when a selected diagonal is
+below ``r_floor_i``. Its weights are then not used, and neither is any reciprocal of that
+diagonal. A diagonal equal to ``R_FLOOR`` is inverted. A beam that selects no auxiliary beam
+gets zero weights and is not held.
+
+The rows are solved from the bottom up. Each diagonal is inverted by the shared
+Newton-Raphson unit (``dln_recip``), which returns a 16-bit mantissa and an exponent with a
+relative error of at most 2^-13. Solution element ``i`` is
+``(z_i - sum_j r_ij w_j) x 1/r_ii`` over the selected ``j > i``, with the rounded ``w_j`` of
+the rows below. The row sum is formed to within one R LSB per auxiliary beam of its exact
+value in each part, and the element is rounded to nearest at Q4.14 (18 bits) before the
+rows above use it. The weight is the conjugate of the element, rounded to Q4.12 by adding
+2^-13 and truncating, so halves round up. A correct engine therefore adds no bias at the
+Q4.14 step and an eighth of a weight LSB on average at the last step. The weight range is
+that of Q4.12, and what the engine does with a solution outside it is not specified.
+
+A reset drops the pair in progress, and no solution leaves until the next start. A row
+captured in the first cycle after a reset is kept.

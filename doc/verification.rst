@@ -218,6 +218,53 @@ The adaptive checks in ``dv/py`` fit the weights the block applies from its outp
 compare the output SINR with the Wiener optimum per subband (computed without the desired
 user) and with a float exponentially weighted RLS run on the same snapshots.
 
+Back-substitution test
+----------------------
+
+``make unit-qrd_bsub`` drives ``dln_qrd_bsub`` of both builds on its own, on the solver's
+capture schedule. ``dv/unit/qrd_bsub/prep.py`` draws 1,400 pairs per build with NumPy: R
+factors of random data matrices (well conditioned, strongly correlated and wide in scale),
+solutions up to 7.5 in a part, words up to the ends of the 27-bit format, diagonals at,
+just under and just over ``R_FLOOR``, random ``AUX_SEL`` masks with noise in the unselected
+rows, idle rounds, and resets inside a solve followed by a capture on the first cycle after
+them. The expected weights are the float solutions of the same fixed-point R and z.
+
+Every part of a solved weight must lie within a bound derived from the arithmetic in the
+back-substitution section of the microarchitecture document, which carries the error of
+each row into the rows above. Unselected weights must be zero and the held flag must follow
+the floor rule exactly. The bias check compares each weight with the documented rounding of
+the float solution (Q4.14 to nearest, then Q4.12 with halves up), separately for real and
+imaginary parts, over the elements whose row sum error is below 1/128 LSB. The mean
+deviation must stay within 1/32 LSB, and its standard error within 1/192 LSB. A fault in
+the Q4.14 rounding moves the mean by a quarter LSB. The checker ``dln_qrd_bsub_chk`` asserts
+that a start comes with the last row and only when no pair is in flight, that every
+solution belongs to the pair in flight and leaves once, and that a pair is solved within
+1024 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large build
+     - Small build
+   * - Problems solved (held)
+     - 2,780 (411)
+     - 2,786 (226)
+   * - Longest start to last solution
+     - 353 cycles
+     - 177 cycles
+   * - Worst weight error against its bound
+     - 0.90
+     - 0.88
+   * - Mean deviation from the documented rounding, real and imaginary
+     - -0.003 and +0.006 LSB (standard error 0.003)
+     - -0.006 and +0.000 LSB (standard error 0.004)
+   * - The same with mutant m07
+     - -0.242 and +0.236 LSB
+     - -0.248 and +0.255 LSB
+
+Solutions outside the Q4.12 range are not tested, because their handling is not specified.
+
 Formal proofs
 -------------
 
@@ -414,18 +461,12 @@ Results
      - Waived
      - Survived
    * - ``unit-afb``
-     - 4
-     - 4
+     - 5
+     - 5
      - 0
      - 0
      - 0
    * - ``unit-canc``
-     - 1
-     - 1
-     - 0
-     - 0
-     - 0
-   * - ``unit-comb``
      - 1
      - 1
      - 0
@@ -438,17 +479,23 @@ Results
      - 0
      - 0
    * - ``unit-qrd``
-     - 10
-     - 8
+     - 7
+     - 6
      - 1
      - 0
+     - 0
+   * - ``unit-qrd_bsub``
      - 1
+     - 1
+     - 0
+     - 0
+     - 0
    * - ``unit-sfb``
+     - 4
+     - 2
+     - 0
      - 1
-     - 0
-     - 0
      - 1
-     - 0
    * - ``unit-snap``
      - 3
      - 2
@@ -456,8 +503,8 @@ Results
      - 1
      - 0
    * - ``unit-wbank``
-     - 5
      - 4
+     - 3
      - 1
      - 0
      - 0
@@ -478,10 +525,9 @@ of a register that is reloaded on the first edge after reset, before anything re
 They are waived because eqy compares the designs from matched register states, so it
 cannot show a changed reset value equivalent.
 
-m07 still survives. It rounds the Q4.14 solution of the back-substitution down instead of
-to nearest, which moves a weight by 2^-15. That is far below what the float QR-RLS
-reference can resolve, and only a bit-exact model of the back-substitution would catch
-it. It is listed in the known issues, so ``make mutants`` reports it without failing.
+m07 rounds the Q4.14 solution of the back-substitution down instead of to nearest. The
+solver test cannot resolve it against a float QR-RLS, so it runs against the
+back-substitution test, whose bias check kills it.
 
 After later RTL changes five rows lost their lines (m20, m24, m27, m29 and m30, now in
 ``dv/mutants/retired.tsv``) and m31 to m35 were drawn in their place. m31, m33, m34 and
@@ -497,8 +543,6 @@ Planned cases
 -------------
 
 * The adaptive tests on more seeds.
-* A bit-exact check of the back-substitution rounding in the solver test, to catch
-  mutant m07.
 * A full-scale case in the synthesis bank test that drives an inverse FFT stage product to
   its clip limit, to catch mutant m32.
 
@@ -587,3 +631,6 @@ test plan.
    * - Snapshot unit
      - ``c_skip``, ``c_restart``
      - Skipped snapshots, a beam restart
+   * - Back-substitution
+     - ``c_solved``, ``c_held``, ``c_pair_done``
+     - Solved and held subbands, both solutions of a pair

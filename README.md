@@ -126,9 +126,6 @@ an earlier run without that step.
   longer null the users and the restarted solver cancels part of them. A float RLS and the
   Wiener solution with the user present end as far below, so `adp_mask` fails in both
   builds.
-- Mutant m07 survives `make mutants`: rounding the back-substitution solution down instead
-  of to nearest moves a weight by 2^-15, which the float RLS reference cannot resolve. It
-  needs a bit-exact back-substitution check and is listed in `dv/known_issues.list`.
 - Mutant m32 survives `make mutants`: lowering the clip limit of an inverse FFT stage
   product by one bit is not seen, because `unit-sfb` never drives a stage product to its
   clip limit. It needs a full-scale case and is listed in `dv/known_issues.list`.
