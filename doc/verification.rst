@@ -260,8 +260,8 @@ solution belongs to the pair in flight and leaves once, and that a pair is solve
      - -0.003 and +0.006 LSB (standard error 0.003)
      - -0.006 and +0.000 LSB (standard error 0.004)
    * - The same with mutant m07
-     - -0.242 and +0.236 LSB
-     - -0.248 and +0.255 LSB
+     - -0.252 and +0.253 LSB
+     - -0.254 and +0.257 LSB
 
 Solutions outside the Q4.12 range are not tested, because their handling is not specified.
 
