@@ -128,9 +128,10 @@ it reads no state RAM of its own. Row ``i`` of both problems arrives during pass
 two consecutive cycles, and the rows of one problem are therefore one pass (128 cycles)
 apart. ``start_i`` is asserted with the last row of the second problem. The engine keeps
 two capture banks, selected by bit 0 of the pair index, so that the rows of the next pair
-can be captured while the current pair is solved. Only one pair is solved at a time, and
-both of its solutions leave within one round (1024 cycles) of its start, before the next
-start.
+can be captured while the current pair is solved. Only one pair is solved at a time. Both of its
+solutions leave within one round (1024 cycles) of its start, before the next start, and
+the first problem's solution leaves first, because the solver posts a window when the
+solution of subband 31 leaves.
 
 .. list-table::
    :header-rows: 1
@@ -177,5 +178,5 @@ rows above use it. The weight is the conjugate of the element, rounded to Q4.12 
 Q4.14 step and an eighth of a weight LSB on average at the last step. The weight range is
 that of Q4.12, and what the engine does with a solution outside it is not specified.
 
-A reset drops the pair in progress, and no solution leaves until the next start. A row
-captured in the first cycle after a reset is kept.
+A reset drops the pair in progress and any rows captured so far, and no solution leaves
+until the next start. A row captured in the first cycle after a reset is kept.

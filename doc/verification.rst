@@ -226,8 +226,8 @@ capture schedule. ``dv/unit/qrd_bsub/prep.py`` draws 1,400 pairs per build with 
 factors of random data matrices (well conditioned, strongly correlated and wide in scale),
 solutions up to 7.5 in a part, words up to the ends of the 27-bit format, diagonals at,
 just under and just over ``R_FLOOR``, random ``AUX_SEL`` masks with noise in the unselected
-rows, idle rounds, and resets inside a solve followed by a capture on the first cycle after
-them. The expected weights are the float solutions of the same fixed-point R and z.
+rows, idle rounds, and resets inside a capture or a solve, each followed by a capture on
+the first cycle after it. The expected weights are the float solutions of the same fixed-point R and z.
 
 Every part of a solved weight must lie within a bound derived from the arithmetic in the
 back-substitution section of the microarchitecture document, which carries the error of
@@ -238,8 +238,9 @@ imaginary parts, over the elements whose row sum error is below 1/128 LSB. The m
 deviation must stay within 1/32 LSB, and its standard error within 1/192 LSB. A fault in
 the Q4.14 rounding moves the mean by a quarter LSB. The checker ``dln_qrd_bsub_chk`` asserts
 that a start comes with the last row and only when no pair is in flight, that every
-solution belongs to the pair in flight and leaves once, and that a pair is solved within
-1024 cycles.
+solution belongs to the pair in flight and leaves once, the first problem first, and that
+a pair is solved within 1024 cycles. The testbench also checks that every pair is either
+solved or dropped by a reset.
 
 .. list-table::
    :header-rows: 1
@@ -248,8 +249,8 @@ solution belongs to the pair in flight and leaves once, and that a pair is solve
      - Large build
      - Small build
    * - Problems solved (held)
-     - 2,780 (411)
-     - 2,786 (226)
+     - 2,743 (409)
+     - 2,755 (223)
    * - Longest start to last solution
      - 353 cycles
      - 177 cycles
@@ -257,11 +258,11 @@ solution belongs to the pair in flight and leaves once, and that a pair is solve
      - 0.90
      - 0.88
    * - Mean deviation from the documented rounding, real and imaginary
-     - -0.003 and +0.006 LSB (standard error 0.003)
-     - -0.006 and +0.000 LSB (standard error 0.004)
+     - -0.003 and +0.005 LSB (standard error 0.003)
+     - -0.005 and -0.000 LSB (standard error 0.004)
    * - The same with mutant m07
-     - -0.252 and +0.253 LSB
-     - -0.254 and +0.257 LSB
+     - -0.251 and +0.252 LSB
+     - -0.253 and +0.254 LSB
 
 Solutions outside the Q4.12 range are not tested, because their handling is not specified.
 

@@ -80,6 +80,11 @@ module dln_qrd_bsub_chk
       done_o |-> busy_q && done_beam_o == beam_q && done_subband_o[SUB_W-1:1] == pair_q
       && !seen_q[done_subband_o[0]]);
 
+  // The first problem of the pair leaves first
+  done_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_o && done_subband_o[0] |-> seen_q[0]);
+
   // Both solutions leave within one round of the start
   done_within_round :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> int'(age_q) < ROUND);

@@ -189,8 +189,8 @@ def write_build(folder, build):
             # Add idle rounds and resets inside a solve
             if rng.uniform() < 0.03:
                 gap = max(gap, int(rng.integers(1, 3)))
-            reset = int(index > 10 and rng.uniform() < 0.01)
-            reset_at = int(rng.integers(1, 400))
+            reset = int(rng.choice([0, 1, 2], p=[0.98, 0.01, 0.01])) if index > 10 else 0
+            reset_at = int(rng.integers(1, 400) if reset == 1 else rng.integers(1, 2 * n_aux))
             reset_len = int(rng.integers(1, 6))
             sel = [a for a in range(n_aux) if (sel_mask >> a) & 1]
             f.write(f"P {beam} {pair} {sel_mask} {floor} {gap} {reset} {reset_at} {reset_len}\n")

@@ -20,6 +20,8 @@ module tb_qrd_bsub_env
   localparam int unsigned ROUND = QRD_N_PASS * QRD_N_SLOT;
   localparam int unsigned MAX_PRINT = 20;
   localparam int unsigned PROGRESS = 200;
+  localparam int RESET_IN_SOLVE = 1;
+  localparam int RESET_IN_CAPTURE = 2;
 
   // The mean deviation of each weight part from the documented rounding of the float
   // solution must stay within BIAS_LIMIT of a weight LSB. A rounding fault at the Q4.14
@@ -92,6 +94,7 @@ module tb_qrd_bsub_env
   int unsigned held_seen = 0;
   int unsigned aborted = 0;
   int unsigned resets = 0;
+  int unsigned dropped = 0;
   longint max_latency = 0;
   real worst_ratio = 0.0;
   real worst_error = 0.0;
@@ -179,6 +182,18 @@ module tb_qrd_bsub_env
     cap_z.im = QRD_R_W'(problem.z_im[row]);
   endfunction
 
+  // Pull reset for a few cycles from this falling edge
+  task automatic pulse_reset(input int cycles, output longint release_edge);
+    idle_inputs();
+    rst_n = 1'b0;
+    reset_seen = 1'b1;
+    resets++;
+    repeat (cycles) @(negedge clk_i);
+    idle_inputs();
+    rst_n = 1'b1;
+    release_edge = edge_count + 1;
+  endtask
+
   // Drive the pairs on the solver's capture schedule
   initial begin : drive
     longint base;
@@ -223,11 +238,17 @@ module tb_qrd_bsub_env
       r_floor = QRD_DIAG_W'(pair.r_floor);
 
       // Capture two problems row by row, one pass apart, and start on the last row
-      for (int row = 0; row < N_AUX; row++) begin
-        for (int slot = 0; slot < 2; slot++) begin
+      for (int row = 0; row < N_AUX && !after_reset; row++) begin
+        for (int slot = 0; slot < 2 && !after_reset; slot++) begin
           goto_edge(base + offset + row * QRD_N_SLOT + slot);
-          drive_row(pair, slot, row);
-          if (row == N_AUX - 1 && slot == 1) begin
+          if (pair.reset == RESET_IN_CAPTURE && 2 * row + slot == pair.reset_at) begin
+            pulse_reset(pair.reset_len, release_edge);
+            after_reset = 1'b1;
+            dropped++;
+          end else begin
+            drive_row(pair, slot, row);
+          end
+          if (!after_reset && row == N_AUX - 1 && slot == 1) begin
             start = 1'b1;
             start_beam = USER_W'(pair.beam);
             start_pair = QRD_PAIR_W'(pair.pair);
@@ -238,15 +259,9 @@ module tb_qrd_bsub_env
       end
 
       // Reset in the middle of the solve, then capture on the first edge after it
-      if (pair.reset) begin
+      if (pair.reset == RESET_IN_SOLVE) begin
         goto_edge(pair.start_edge + pair.reset_at);
-        rst_n = 1'b0;
-        reset_seen = 1'b1;
-        resets++;
-        repeat (pair.reset_len) @(negedge clk_i);
-        idle_inputs();
-        rst_n = 1'b1;
-        release_edge = edge_count + 1;
+        pulse_reset(pair.reset_len, release_edge);
         after_reset = 1'b1;
       end
 
@@ -342,10 +357,6 @@ module tb_qrd_bsub_env
 
       if (reset_seen || !rst_n) begin
         reset_seen = 1'b0;
-        foreach (in_flight[k]) begin
-          if (!in_flight[k].reset)
-            fail($sformatf("pair %0d lost without a reset", in_flight[k].index));
-        end
         aborted += in_flight.size();
         in_flight.delete();
       end
@@ -401,15 +412,22 @@ module tb_qrd_bsub_env
   initial begin : report
     wait (pairs.size() > 0 && !driving);
     if (in_flight.size() != 0) fail($sformatf("%0d pairs still in flight", in_flight.size()));
-    if (completed + aborted != pairs.size()) begin
-      fail($sformatf("%0d pairs completed and %0d aborted of %0d", completed, aborted, pairs.size()
+    if (completed + aborted + dropped != pairs.size()) begin
+      fail($sformatf(
+           "%0d pairs completed, %0d aborted and %0d dropped of %0d",
+           completed,
+           aborted,
+           dropped,
+           pairs.size()
            ));
     end
-    if (aborted == 0) fail("no reset landed while a pair was being solved");
+    if (aborted == 0) fail("no reset landed while a pair was in flight");
+    if (dropped == 0) fail("no reset landed while a pair was being captured");
     if (held_seen == 0 || held_seen == solved) fail("the run does not cover both held and solved");
 
-    $display("tb %s: %0d problems solved (%0d held), %0d of %0d resets landed inside a solve",
-             NAME, solved, held_seen, aborted, resets);
+    $display(
+        "tb %s: %0d problems solved (%0d held), %0d resets dropped %0d pairs in flight and %0d in capture",
+        NAME, solved, held_seen, resets, aborted, dropped);
     $display("tb %s: longest start to done %0d cycles (limit %0d)", NAME, max_latency, ROUND);
     $display("tb %s: %0d weight parts checked, worst error %.3f of its bound", NAME, parts,
              worst_ratio);

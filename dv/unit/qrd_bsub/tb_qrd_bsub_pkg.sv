@@ -84,7 +84,7 @@ package tb_qrd_bsub_pkg;
     int aux_sel;
     int r_floor;
     int gap;
-    bit reset;
+    int reset;
     int reset_at;
     int reset_len;
     longint start_edge;
@@ -109,7 +109,7 @@ package tb_qrd_bsub_pkg;
           reset_len
       );
       if (code != 9 || tag != "P") return 1'b0;
-      reset = flag != 0;
+      reset = flag;
       seen  = '{1'b0, 1'b0};
       for (int s = 0; s < 2; s++) begin
         problem[s] = new(n_aux);
