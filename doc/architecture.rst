@@ -122,16 +122,16 @@ uses for its checks and for the re-sync cancellations.
 Solver back-substitution
 ------------------------
 
-``dln_qrd_bsub`` solves ``R w = z`` for the two problems of a pair while a beam's post window
-is open. It takes the rows of both problems from the solver's state write-back stream, so
-it reads no state RAM of its own. Row ``i`` of both problems arrives during pass ``i``, in
-two consecutive cycles, and the rows of one problem are therefore one pass (128 cycles)
-apart. ``start_i`` is asserted with the last row of the second problem. The engine keeps
-two capture banks, selected by bit 0 of the pair index, so that the rows of the next pair
-can be captured while the current pair is solved. Only one pair is solved at a time. Both of its
-solutions leave within one round (1024 cycles) of its start, before the next start, and
-the first problem's solution leaves first, because the solver posts a window when the
-solution of subband 31 leaves.
+``dln_qrd_bsub`` solves ``R w = z`` for the two problems of a pair while a beam's post
+window is open. It takes the rows of both problems from the solver's state write-back
+stream, so it reads no state RAM of its own. Row ``i`` of both problems arrives during pass
+``i``, in two consecutive cycles, and the rows of one problem are therefore one pass (128
+cycles) apart. ``start_i`` is asserted with the last row of the second problem. The engine
+keeps two capture banks, selected by bit 0 of the pair index, so that the rows of the next
+pair can be captured while the current pair is solved. Only one pair is solved at a time.
+Both of its solutions leave within one round (1024 cycles) of its start, before the next
+start, and the first problem's solution leaves first, because the solver posts a window
+when the solution of subband 31 leaves.
 
 .. list-table::
    :header-rows: 1
