@@ -371,9 +371,8 @@ module tb_qrd_bsub_env
         found = -1;
         slot  = int'(done_subband[0]);
         foreach (in_flight[k]) begin
-          if (in_flight[k].beam == int'(done_beam) && 2 * in_flight[k].pair == int'(done_subband) - slot) begin
+          if (in_flight[k].beam == int'(done_beam) && in_flight[k].pair == int'(done_subband) / 2)
             found = k;
-          end
         end
         if (found < 0) begin
           fail($sformatf(
