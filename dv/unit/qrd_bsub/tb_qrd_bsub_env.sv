@@ -424,9 +424,9 @@ module tb_qrd_bsub_env
     if (dropped == 0) fail("no reset landed while a pair was being captured");
     if (held_seen == 0 || held_seen == solved) fail("the run does not cover both held and solved");
 
-    $display(
-        "tb %s: %0d problems solved (%0d held), %0d resets dropped %0d pairs in flight and %0d in capture",
-        NAME, solved, held_seen, resets, aborted, dropped);
+    $display("tb %s: %0d problems solved (%0d held)", NAME, solved, held_seen);
+    $display("tb %s: %0d resets dropped %0d pairs in flight and %0d in capture", NAME, resets,
+             aborted, dropped);
     $display("tb %s: longest start to done %0d cycles (limit %0d)", NAME, max_latency, ROUND);
     $display("tb %s: %0d weight parts checked, worst error %.3f of its bound", NAME, parts,
              worst_ratio);
@@ -436,12 +436,12 @@ module tb_qrd_bsub_env
     for (int part = 0; part < 2; part++) begin
       string label;
       label = part == 0 ? "real" : "imaginary";
-      $display(
-          "tb %s: %s parts in the bias set (%0d values): mean error %.4f LSB, of which the documented rounding gives %.4f",
-          NAME, label, bias_float[part].count, bias_float[part].mean(), rounding_only[part].mean());
-      $display(
-          "tb %s: %s parts, mean deviation from the documented rounding %.4f LSB, standard error %.4f (limit %.4f)",
-          NAME, label, bias_ideal[part].mean(), bias_ideal[part].std_error(), BIAS_LIMIT);
+      $display("tb %s: %s parts, %0d in the bias set, mean error %.4f LSB", NAME, label,
+               bias_float[part].count, bias_float[part].mean());
+      $display("tb %s: %s parts, documented rounding alone %.4f LSB", NAME, label,
+               rounding_only[part].mean());
+      $display("tb %s: %s parts, deviation from it %.4f LSB, standard error %.4f, limit %.4f",
+               NAME, label, bias_ideal[part].mean(), bias_ideal[part].std_error(), BIAS_LIMIT);
       $display("MEASURE bsub_%s_%s_rounding_bias_lsb %.4f", NAME, part == 0 ? "re" : "im",
                bias_ideal[part].mean());
       if (bias_ideal[part].std_error() > BIAS_SE_LIMIT) begin
