@@ -857,8 +857,8 @@ Counters are 32-bit, saturate at all ones and clear on read.
    * - 0x000
      - ``ID``
      - RO
-     - 0x444C4E01
-     - Block identifier
+     - 0x444C4E10
+     - 31:8 block code (0x444C4E, "DLN"), 7:4 major version (1), 3:0 minor version (0)
    * - 0x004
      - ``BUILD``
      - RO

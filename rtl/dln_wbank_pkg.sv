@@ -2,7 +2,11 @@
 
 package dln_wbank_pkg;
 
-  localparam logic [31:0] ID_VALUE = 32'h444C_4E01;
+  // Block code DLN and release 1.0
+  localparam logic [23:0] ID_CODE = 24'h44_4C4E;
+  localparam logic [3:0] ID_MAJOR = 4'd1;
+  localparam logic [3:0] ID_MINOR = 4'd0;
+  localparam logic [31:0] ID_VALUE = {ID_CODE, ID_MAJOR, ID_MINOR};
 
   // Fixed register offsets
   localparam logic [11:0] REG_ID = 12'h000;

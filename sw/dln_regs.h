@@ -55,7 +55,11 @@
 #define DLN_REG_LINK_DROPS(e)    (0x20Cu + 16u * (uint32_t)(e))
 #define DLN_REG_MISSED_MARKS(e)  (0x400u + 4u * (uint32_t)(e))
 
-#define DLN_ID_VALUE 0x444C4E01u
+#define DLN_ID_VALUE 0x444C4E10u
+#define DLN_ID_MAJOR_SHIFT 4u
+#define DLN_ID_MAJOR_MASK  0x000000F0u
+#define DLN_ID_MINOR_SHIFT 0u
+#define DLN_ID_MINOR_MASK  0x0000000Fu
 
 /* BUILD */
 #define DLN_BUILD_N_ELEM_SHIFT 0u

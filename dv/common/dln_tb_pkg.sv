@@ -37,7 +37,7 @@ package dln_tb_pkg;
   localparam bit [11:0] REG_LINK_DROPS = 12'h20C;
   localparam int unsigned LANE_STRIDE = 16;
 
-  localparam bit [31:0] ID_VALUE = 32'h444C_4E01;
+  localparam bit [31:0] ID_VALUE = 32'h444C_4E10;
 
   // STATUS fields
   localparam int unsigned STATUS_INIT_DONE = 0;

@@ -625,7 +625,7 @@ module tb_wbank_env
     $display("[%s] registers: reset values, fields, read-only writes", NAME);
     read_all();
     drv.read_reg(REG_ID, value);
-    check(value == 32'h444C_4E01, "ID");
+    check(value == 32'h444C_4E10, "ID");
     drv.read_reg(REG_BUILD, value);
     check(value == {8'd32, 8'(N_AUX), 8'(N_USER), 8'(N_ELEM)}, "BUILD");
     drv.read_reg(REG_LANE_EN, value);

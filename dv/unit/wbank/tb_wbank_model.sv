@@ -292,7 +292,7 @@ module tb_wbank_model
     value = '0;
     if (addr[1:0] != 0) return 0;
     case (addr)
-      12'h000: value = 32'h444C_4E01;
+      12'h000: value = 32'h444C_4E10;
       12'h004: value = {8'd32, 8'(N_AUX), 8'(N_USER), 8'(N_ELEM)};
       12'h008: value = {24'd0, time_base.gen, 1'b0, time_base.running, aligning, 1'b1};
       12'h00C: value = 32'(lane_en);
