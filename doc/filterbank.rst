@@ -173,6 +173,27 @@ lanes of a slot. Stages 2 to 5 combine slots 1, 2, 4 and 8 apart, each through a
 delay-and-swap commutator followed by one butterfly per cycle. The output is in natural
 order, with points ``n`` and ``n + 16`` in the ``n``-th cycle of the frame.
 
+Number the 32 input points of a frame in arrival order, so that lane ``l`` of slot ``j`` is
+position ``2 j + l``. Stage ``s`` (1 to 5) pairs position ``p`` with ``p + d``, where
+``d = 2^(s-1)`` and bit ``s - 1`` of ``p`` is zero. With ``a`` the point at ``p`` and ``b``
+the point at ``p + d``, each part of each result is computed as follows:
+
+.. code-block:: text
+
+   e  = (p mod d) * 16 / d
+   q  = b * W[e]                        (exact complex product)
+   t  = sat18((q + 2^13) >>> 14)
+   a' = sat18(a + t)                    (to position p)
+   b' = sat18(a - t)                    (to position p + d)
+
+``W[e]`` is ``exp(j 2 pi e / 32)`` stored in Q2.14 with each part rounded to nearest, so
+``W[0] = 16384`` and ``W[8] = 16384 j`` are exact. ``sat18`` clips to the 18-bit range
+``-2^17`` to ``2^17 - 1``. The first stage takes the 16-bit subband samples sign-extended,
+and no stage scales, so after stage 5 position ``n`` holds ``sum_k Y[k] W^(k n)`` in input
+LSB unless a stage saturated. Note that the product ``t`` is clipped on its own, before the
+butterfly. At ``e = 4`` or ``12`` a part of ``q`` can reach ``sqrt(2)`` times the largest
+stage value, so a full-scale frame can clip a product even when no sum clips.
+
 Polyphase filter and overlap-add
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
