@@ -318,6 +318,38 @@ The testbench also checks every delivered block's time, ``EPOCH``, ``TRANS`` and
 against the rules above, and a bound checker asserts the stream master rules, the skid
 buffer levels and one drop pulse per dropped block.
 
+Because the wideband stimulus of that test stays far below full scale, the inverse FFT also
+has a testbench of its own (``make unit-ifft32``). It drives ``dln_ifft32`` with 85
+full-scale corner frames and 450 random frames, and compares every output part bit for bit
+with a NumPy model of the stage arithmetic in Inverse FFT above. The corner frames put every
+part at one limit or the other, alternate the signs by subband, by lane and by slot, and
+hold a full-scale tone at every point, in phase and at 45 degrees. The random frames are
+uniform over the 16-bit range (200), at the two limits only (100) and Gaussian at -24 dBFS
+per part (150). The stream also holds a frame cut short after 9 slots and a reset in
+mid-frame, and a frame whose points are inside at the reset is not compared. The testbench
+and a bound checker also check that every point leaves 26 cycles after it entered, with its
+slot and frame parity. Before the run, the model is compared with the float transform on
+the frames in which nothing clips.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+     - Bound
+   * - Parts that differ from the model, of 34,112 in 533 frames
+     - 0
+     - 0
+   * - Expected parts at the positive and at the negative limit
+     - 2,410 and 2,218
+     - at least one each
+   * - Products past the positive limit in stages 3, 4 and 5
+     - 55, 218 and 425
+     - at least one in each
+   * - Model error below the signal on the 154 frames without a clip, to the float transform
+     - 85.8 dB (largest 2.86 LSB)
+     - at least 60 dB
+
 Regenerating the table
 ----------------------
 

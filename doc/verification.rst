@@ -414,8 +414,8 @@ Results
      - Waived
      - Survived
    * - ``unit-afb``
-     - 4
-     - 4
+     - 5
+     - 5
      - 0
      - 0
      - 0
@@ -425,7 +425,7 @@ Results
      - 0
      - 0
      - 0
-   * - ``unit-comb``
+   * - ``unit-ifft32``
      - 1
      - 1
      - 0
@@ -438,14 +438,14 @@ Results
      - 0
      - 0
    * - ``unit-qrd``
-     - 10
      - 8
+     - 6
      - 1
      - 0
      - 1
    * - ``unit-sfb``
-     - 1
-     - 0
+     - 3
+     - 2
      - 0
      - 1
      - 0
@@ -456,8 +456,8 @@ Results
      - 1
      - 0
    * - ``unit-wbank``
-     - 5
      - 4
+     - 3
      - 1
      - 0
      - 0
@@ -485,9 +485,18 @@ it. It is listed in the known issues, so ``make mutants`` reports it without fai
 
 After later RTL changes five rows lost their lines (m20, m24, m27, m29 and m30, now in
 ``dv/mutants/retired.tsv``) and m31 to m35 were drawn in their place. m31, m33, m34 and
-m35 are killed. m32 lowers the clip limit of an inverse FFT stage product by one bit and
-survives, because the synthesis bank test never drives a stage product to that limit. It
-is listed in the known issues too.
+m35 are killed. m32 lowers the positive clip limit of an inverse FFT stage product by one
+bit. It survived the synthesis bank test, which never drives a stage product to that
+limit, so its row now names the inverse FFT unit test (``make unit-ifft32``), which kills
+it. That test drives ``dln_ifft32`` alone with full-scale corner frames (every part at
+either limit, alternating signs by subband, lane and slot, full-scale tones at every
+point and at 45 degrees) and random full-scale frames, through a cut-short frame and a
+reset in mid-frame. It compares every output part bit for bit with a NumPy model of the
+stage arithmetic in the filter bank design document (Synthesis bank, Inverse FFT). On
+frames that clip nowhere the model is first checked against the float transform. With
+the mutant, 1,648 of 34,112 parts differ, and the unmodified RTL matches on all of them
+(``python3 scripts/mutants.py run --only m32``). The table above gives the result column
+of every current row.
 
 A full run of the table took 21 minutes of wall time and 67 minutes of CPU time on an
 8-core machine shared with other jobs (load average about 15), against a target of 15
@@ -499,8 +508,6 @@ Planned cases
 * The adaptive tests on more seeds.
 * A bit-exact check of the back-substitution rounding in the solver test, to catch
   mutant m07.
-* A full-scale case in the synthesis bank test that drives an inverse FFT stage product to
-  its clip limit, to catch mutant m32.
 
 Coverage
 --------

@@ -31,10 +31,17 @@ module dln_ifft32_chk
   // Each point leaves with the position and parity it entered with
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_q == FILL_W'(FFT_LAT) |-> out_pos_o == pos_q[FFT_LAT-1])
-  else $error("ifft32: output slot %0d odd %0b, entered as slot %0d odd %0b", out_pos_o.slot,
-              out_pos_o.odd, pos_q[FFT_LAT-1].slot, pos_q[FFT_LAT-1].odd);
+  else
+    $error(
+        "ifft32: output slot %0d odd %0b, entered as slot %0d odd %0b",
+        out_pos_o.slot,
+        out_pos_o.odd,
+        pos_q[FFT_LAT-1].slot,
+        pos_q[FFT_LAT-1].odd
+    );
 
   // Reach the last slot of a frame at the output
+  c_frame_out :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     fill_q == FILL_W'(FFT_LAT) && out_pos_o.slot == SLOT_W'(HOP - 1));
 

@@ -50,11 +50,11 @@ module tb_dln_ifft32;
 
   // Figures
   int frames_checked;
-  int points_checked;
-  int points_wrong;
+  int parts_checked;
+  int parts_wrong;
   int largest_diff;
-  int points_at_max;
-  int points_at_min;
+  int parts_at_max;
+  int parts_at_min;
   int pos_checked;
 
   dln_ifft32 u_dut (
@@ -103,10 +103,10 @@ module tb_dln_ifft32;
       stim.slot = in_pos.slot + SLOT_W'(1);
       stim.data = '0;
     end
-    rst_n           = ~stim.rst;
-    in_pos.odd      = stim.odd;
-    in_pos.slot     = stim.slot;
-    in_data         = stim.data;
+    rst_n                     = ~stim.rst;
+    in_pos.odd                = stim.odd;
+    in_pos.slot               = stim.slot;
+    in_data                   = stim.data;
     pos_mem[index%MAX_CYCLES] = in_pos;
     if (stim.rst) last_reset = index;
   endtask
@@ -114,13 +114,13 @@ module tb_dln_ifft32;
   // Compare one part with its expected value
   function automatic void compare(input int got, input int want, input string name);
     int diff;
-    points_checked++;
+    parts_checked++;
     diff = got > want ? got - want : want - got;
     if (diff > largest_diff) largest_diff = diff;
-    if (want == FFT_MAX) points_at_max++;
-    if (want == FFT_MIN) points_at_min++;
+    if (want == FFT_MAX) parts_at_max++;
+    if (want == FFT_MIN) parts_at_min++;
     if (diff != 0) begin
-      points_wrong++;
+      parts_wrong++;
       fail($sformatf("%s is %0d, expected %0d", name, got, want));
     end
   endfunction
@@ -134,22 +134,26 @@ module tb_dln_ifft32;
       if (source >= 0 && source < n_cycles && source > last_reset) begin
         pos_checked++;
         if (out_pos != pos_mem[source%MAX_CYCLES]) begin
-          fail($sformatf("position odd %0b slot %0d, expected odd %0b slot %0d", out_pos.odd,
-                         out_pos.slot, pos_mem[source%MAX_CYCLES].odd,
-                         pos_mem[source%MAX_CYCLES].slot));
+          fail($sformatf(
+               "position odd %0b slot %0d, expected odd %0b slot %0d",
+               out_pos.odd,
+               out_pos.slot,
+               pos_mem[source%MAX_CYCLES].odd,
+               pos_mem[source%MAX_CYCLES].slot
+               ));
         end
         want = expect_t'(expect_mem[source][EXPECT_W-1:0]);
         if (want.check) begin
           for (int lane = 0; lane < N_LANE; lane++) begin
-            compare(out_data[lane].re, want.data[lane].re,
-                    $sformatf("point %0d re", out_pos.slot + lane * HOP));
-            compare(out_data[lane].im, want.data[lane].im,
-                    $sformatf("point %0d im", out_pos.slot + lane * HOP));
+            compare(out_data[lane].re, want.data[lane].re, $sformatf(
+                    "point %0d re", pos_mem[source%MAX_CYCLES].slot + lane * HOP));
+            compare(out_data[lane].im, want.data[lane].im, $sformatf(
+                    "point %0d im", pos_mem[source%MAX_CYCLES].slot + lane * HOP));
           end
           if (pos_mem[source%MAX_CYCLES].slot == SLOT_W'(HOP - 1)) begin
             frames_checked++;
             if (frames_checked % 100 == 0) begin
-              $display("tb: %0d frames checked, %0d parts wrong", frames_checked, points_wrong);
+              $display("tb: %0d frames checked, %0d parts wrong", frames_checked, parts_wrong);
             end
           end
         end
@@ -162,11 +166,11 @@ module tb_dln_ifft32;
     running        = 1'b0;
     last_reset     = -1;
     frames_checked = 0;
-    points_checked = 0;
-    points_wrong   = 0;
+    parts_checked  = 0;
+    parts_wrong    = 0;
     largest_diff   = 0;
-    points_at_max  = 0;
-    points_at_min  = 0;
+    parts_at_max   = 0;
+    parts_at_min   = 0;
     pos_checked    = 0;
     load_files();
 
@@ -184,14 +188,14 @@ module tb_dln_ifft32;
 
     // Report the figures
     $display("tb: %0d frames and %0d parts checked, %0d parts wrong, largest difference %0d LSB",
-             frames_checked, points_checked, points_wrong, largest_diff);
+             frames_checked, parts_checked, parts_wrong, largest_diff);
     $display("tb: expected parts at the positive limit %0d, at the negative limit %0d",
-             points_at_max, points_at_min);
+             parts_at_max, parts_at_min);
     $display("tb: %0d output positions checked", pos_checked);
     if (frames_checked != n_frames) begin
       fail($sformatf("%0d frames checked, %0d expected", frames_checked, n_frames));
     end
-    if (points_at_max == 0 || points_at_min == 0) fail("no expected part at a clip limit");
+    if (parts_at_max == 0 || parts_at_min == 0) fail("no expected part at a clip limit");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
