@@ -7,7 +7,8 @@ module tb_dln_ifft32;
 
   localparam int unsigned MAX_CYCLES = 20000;
   localparam int unsigned MAX_ERRORS = 20;
-  localparam int unsigned DRAIN_CYCLES = FFT_LAT + HOP;
+  localparam int unsigned LATENCY = 26;
+  localparam int unsigned DRAIN_CYCLES = LATENCY + HOP;
   localparam int unsigned STIM_W = 2 + SLOT_W + N_LANE * 2 * SAMPLE_W;
   localparam int unsigned EXPECT_W = 1 + N_LANE * 2 * FFT_W;
 
@@ -125,12 +126,12 @@ module tb_dln_ifft32;
     end
   endfunction
 
-  // Check the output of the input cycle FFT_LAT cycles back
+  // Check the output of the input cycle LATENCY cycles back
   always @(posedge clk) begin
     int source;
     expect_t want;
     if (running) begin
-      source = cycle - int'(FFT_LAT);
+      source = cycle - int'(LATENCY);
       if (source >= 0 && source < n_cycles && source > last_reset) begin
         pos_checked++;
         if (out_pos != pos_mem[source%MAX_CYCLES]) begin
