@@ -173,6 +173,27 @@ lanes of a slot. Stages 2 to 5 combine slots 1, 2, 4 and 8 apart, each through a
 delay-and-swap commutator followed by one butterfly per cycle. The output is in natural
 order, with points ``n`` and ``n + 16`` in the ``n``-th cycle of the frame.
 
+Number the 32 input points of a frame in arrival order, so that lane ``l`` of slot ``j`` is
+position ``2 j + l``. Stage ``s`` (1 to 5) pairs position ``p`` with ``p + d``, where
+``d = 2^(s-1)`` and bit ``s - 1`` of ``p`` is zero. With ``a`` the point at ``p`` and ``b``
+the point at ``p + d``, each part of each result is computed as follows:
+
+.. code-block:: text
+
+   e  = (p mod d) * 16 / d
+   q  = b * W[e]                        (exact complex product)
+   t  = sat18((q + 2^13) >>> 14)
+   a' = sat18(a + t)                    (to position p)
+   b' = sat18(a - t)                    (to position p + d)
+
+``W[e]`` is ``exp(j 2 pi e / 32)`` stored in Q2.14 with each part rounded to nearest, so
+``W[0] = 16384`` and ``W[8] = 16384 j`` are exact. ``sat18`` clips to the 18-bit range
+``-2^17`` to ``2^17 - 1``. The first stage takes the 16-bit subband samples sign-extended,
+and no stage scales, so after stage 5 position ``n`` holds ``sum_k Y[k] W^(k n)`` in input
+LSB unless a stage saturated. Note that the product ``t`` is clipped on its own, before the
+butterfly. At ``e = 4`` or ``12`` a part of ``q`` can reach ``sqrt(2)`` times the largest
+stage value, so a full-scale frame can clip a product even when no sum clips.
+
 Polyphase filter and overlap-add
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -296,6 +317,38 @@ buffer, and sink phases that are always ready, ready at random in 7 cycles of 8 
 The testbench also checks every delivered block's time, ``EPOCH``, ``TRANS`` and ``DISC``
 against the rules above, and a bound checker asserts the stream master rules, the skid
 buffer levels and one drop pulse per dropped block.
+
+Because the wideband stimulus of that test stays far below full scale, the inverse FFT also
+has a testbench of its own (``make unit-ifft32``). It drives ``dln_ifft32`` with 85
+full-scale corner frames and 450 random frames, and compares every output part bit for bit
+with a NumPy model of the stage arithmetic in Inverse FFT above. The corner frames put every
+part at one limit or the other, alternate the signs by subband, by lane and by slot, and
+hold a full-scale tone at every point, in phase and at 45 degrees. The random frames are
+uniform over the 16-bit range (200), at the two limits only (100) and Gaussian at -24 dBFS
+per part (150). The stream also holds a frame cut short after 9 slots and a reset in
+mid-frame, and a frame whose points are inside at the reset is not compared. The testbench
+and a bound checker also check that every point leaves 26 cycles after it entered, with its
+slot and frame parity. Before the run, the model is compared with the float transform on
+the frames in which nothing clips.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+     - Bound
+   * - Parts that differ from the model, of 34,112 in 533 frames
+     - 0
+     - 0
+   * - Expected parts at the positive and at the negative limit
+     - 2,410 and 2,218
+     - at least one each
+   * - Products past the positive limit in stages 3, 4 and 5
+     - 55, 218 and 425
+     - at least one in each
+   * - Model error below the signal on the 154 frames without a clip, to the float transform
+     - 85.8 dB (largest 2.86 LSB)
+     - at least 60 dB
 
 Regenerating the table
 ----------------------
