@@ -227,7 +227,8 @@ factors of random data matrices (well conditioned, strongly correlated and wide 
 solutions up to 7.5 in a part, words up to the ends of the 27-bit format, diagonals at,
 just under and just over ``R_FLOOR``, random ``AUX_SEL`` masks with noise in the unselected
 rows, idle rounds, and resets inside a capture or a solve, each followed by a capture on
-the first cycle after it. The expected weights are the float solutions of the same fixed-point R and z.
+the first cycle after it. The expected weights are the float solutions of the same fixed-
+point R and z.
 
 Every part of a solved weight must lie within a bound derived from the arithmetic in the
 back-substitution section of the microarchitecture document, which carries the error of
@@ -473,6 +474,12 @@ Results
      - 0
      - 0
      - 0
+   * - ``unit-ifft32``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
    * - ``unit-ingress``
      - 5
      - 4
@@ -492,11 +499,11 @@ Results
      - 0
      - 0
    * - ``unit-sfb``
-     - 4
+     - 3
      - 2
      - 0
      - 1
-     - 1
+     - 0
    * - ``unit-snap``
      - 3
      - 2
@@ -511,10 +518,10 @@ Results
      - 0
    * - total
      - 30
-     - 24
+     - 25
      - 3
      - 2
-     - 1
+     - 0
 
 The first run left nine survivors. Three of them are now killed by new checks: the
 solver test compares both CORDICs with exact rotations of random vectors (worst error and
@@ -532,9 +539,18 @@ back-substitution test, whose bias check kills it.
 
 After later RTL changes five rows lost their lines (m20, m24, m27, m29 and m30, now in
 ``dv/mutants/retired.tsv``) and m31 to m35 were drawn in their place. m31, m33, m34 and
-m35 are killed. m32 lowers the clip limit of an inverse FFT stage product by one bit and
-survives, because the synthesis bank test never drives a stage product to that limit. It
-is listed in the known issues too.
+m35 are killed. m32 lowers the positive clip limit of an inverse FFT stage product by one
+bit. It survived the synthesis bank test, which never drives a stage product to that
+limit, so its row now names the inverse FFT unit test (``make unit-ifft32``), which kills
+it. That test drives ``dln_ifft32`` alone with full-scale corner frames (every part at
+either limit, alternating signs by subband, lane and slot, full-scale tones at every
+point and at 45 degrees) and random full-scale frames, through a cut-short frame and a
+reset in mid-frame. It compares every output part bit for bit with a NumPy model of the
+stage arithmetic in the filter bank design document (Synthesis bank, Inverse FFT). On
+frames that clip nowhere the model is first checked against the float transform. With
+the mutant, 1,648 of 34,112 parts differ, and the unmodified RTL matches on all of them
+(``python3 scripts/mutants.py run --only m32``). The table above gives the result column
+of every current row.
 
 A full run of the table took 21 minutes of wall time and 67 minutes of CPU time on an
 8-core machine shared with other jobs (load average about 15), against a target of 15
@@ -544,8 +560,6 @@ Planned cases
 -------------
 
 * The adaptive tests on more seeds.
-* A full-scale case in the synthesis bank test that drives an inverse FFT stage product to
-  its clip limit, to catch mutant m32.
 
 Coverage
 --------

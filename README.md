@@ -126,9 +126,6 @@ an earlier run without that step.
   longer null the users and the restarted solver cancels part of them. A float RLS and the
   Wiener solution with the user present end as far below, so `adp_mask` fails in both
   builds.
-- Mutant m32 survives `make mutants`: lowering the clip limit of an inverse FFT stage
-  product by one bit is not seen, because `unit-sfb` never drives a stage product to its
-  clip limit. It needs a full-scale case and is listed in `dv/known_issues.list`.
 - Two mutants (m22, m23) are waived: each changes the reset value of a register that is
   reloaded on the first edge after reset, which eqy cannot compare.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
