@@ -163,8 +163,10 @@ started beam take part. The solution is that of the selected rows and columns, a
 weights of the other auxiliary beams are zero. The rotations leave the column of an
 unselected beam zero above the diagonal, and its row can hold anything, including a zero
 diagonal, so the engine must not use it. A subband is held when a selected diagonal is
-below ``r_floor_i``. Its weights are then not used, and neither is any reciprocal of that
-diagonal. A diagonal equal to ``R_FLOOR`` is inverted. A beam that selects no auxiliary beam
+below ``r_floor_i``, or is zero or negative whatever ``R_FLOOR`` holds, so that a floor of
+zero never lets a zero diagonal reach the reciprocal. Its weights are then not used, and
+neither is any reciprocal of that diagonal. A positive diagonal equal to ``R_FLOOR`` is
+inverted. A beam that selects no auxiliary beam
 gets zero weights and is not held.
 
 The rows are solved from the bottom up. Each diagonal is inverted by the shared

@@ -1000,7 +1000,7 @@ Counters are 32-bit, saturate at all ones and clear on read.
      - RW
      - 0x800
      - 25:0 smallest diagonal that is inverted, same units; a subband with a smaller
-       selected diagonal is held
+       selected diagonal, or a zero one, is held
    * - 0x0A8
      - ``POWER_FRAMES``
      - RW
