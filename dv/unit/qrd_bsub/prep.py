@@ -146,7 +146,7 @@ def make_problem(rng, n, sel, floor, kind):
         parts = np.concatenate([r.view(float).ravel(), z.view(float)])
         if np.max(np.abs(parts)) > R_MAX:
             continue
-        held = any(r[i, i].real < floor for i in sel)
+        held = any(r[i, i].real < floor or r[i, i].real <= 0 for i in sel)
         w_ref = solve(r, z, sel) if not held else np.zeros(n, complex)
         if not held and np.max(np.abs(w_ref.view(float))) > WGT_LIMIT:
             continue
@@ -182,7 +182,7 @@ def write_build(folder, build):
                 else:
                     sel_mask = 0
                 if rng.uniform() < 0.5:
-                    floor = int(rng.choice([0x800, 0x800, 1, 2 ** int(rng.integers(4, 22)),
+                    floor = int(rng.choice([0x800, 0x800, 0, 1, 2 ** int(rng.integers(4, 22)),
                                             int(rng.integers(1, 1 << 24))]))
                     gap = 1
 
