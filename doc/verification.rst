@@ -106,7 +106,7 @@ Top-level tests
      - both
      - Calibration and mask commits on the exact sample
    * - ``dp_soak``
-     - large
+     - both
      - Shadow loads and commits every 50 us with every beam running (the auxiliary set in
        every second commit), every block checked, one latency over all epochs
    * - ``ctl_regs``
@@ -127,33 +127,33 @@ Top-level tests
      - both
      - Reads answered with SLVERR beats
    * - ``ctl_axi_refuse``
-     - large
+     - both
      - Every loader refusal, and a partial strobe on beat 200 of 256 leaving the shadow
        table unchanged
    * - ``ctl_axi_open``
-     - large
+     - both
      - Commits against an open burst
    * - ``ctl_commit_refuse``
-     - large
+     - both
      - Every refusal code from a state the refused request would have changed
    * - ``ctl_commit_lead``
-     - large
+     - both
      - Commits at the minimum lead and one sample inside it
    * - ``ctl_repoint``
-     - large
-     - Re-point of beam 2 and the auxiliary set while the other beams run, epochs and
-       ``TRANS`` on the output blocks
+     - both
+     - Re-point of beam 2 (beam 1 in the small build) and the auxiliary set while the other
+       beams run, epochs and ``TRANS`` on the output blocks
    * - ``ctl_mask``
-     - large
+     - both
      - Element mask commits, including a shadow rewritten after acceptance
    * - ``ctl_cancel``
-     - large
+     - both
      - Cancels of part of a multi-target commit, before and after ``T``
    * - ``ctl_resync``
-     - large
+     - both
      - Commits across a re-sync, an entry already at ``T`` applied whole
    * - ``ctl_resync_fast``
-     - large
+     - both
      - The same with a release that overtakes the entry's frame
    * - ``ctl_steer``
      - both

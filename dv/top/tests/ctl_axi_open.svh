@@ -60,6 +60,7 @@ class ctl_axi_open extends ctl_base;
   endtask
 
   virtual task run();
+    int free_beam = (env.n_user > 2) ? 2 : 0;
     bit [31:0] words[MAX_ELEM];
     bit [3:0] code;
     longint last_time;
@@ -67,11 +68,12 @@ class ctl_axi_open extends ctl_base;
 
     dln_report::note("ctl_axi_open: bring-up");
     run_pass_through(30000);
-    load_element(2, 14);
+    load_element(free_beam, 14 % env.n_elem);
 
-    // Hold beam 1 open and commit beam 2 meanwhile
-    dln_report::note("ctl_axi_open: beam 1 open");
-    burst_with_commits("beam 1", AXI_USER_BASE + 17'(AXI_REGION_BYTES), 32'h2, 12, 32'h4, 8'd2);
+    // Hold beam 1 open and commit the free beam meanwhile
+    dln_report::note($sformatf("ctl_axi_open: beam 1 open, beam %0d free", free_beam));
+    burst_with_commits("beam 1", AXI_USER_BASE + 17'(AXI_REGION_BYTES), 32'h2, 12 % env.n_elem,
+                       32'd1 << free_beam, 8'd2);
 
     // Commit the table that the slow burst loaded
     last_time = env.commit_time(256);
@@ -109,7 +111,7 @@ class ctl_axi_open extends ctl_base;
       end
     join
 
-    // Check beam 1 on element 12 and beam 2 on element 14
+    // Check beam 1 and the free beam on their new elements
     env.wait_time(last_time + 16 * 80);
     env.wait_cycles(800);
     check_outputs("axi_open_error_db", worst_db);

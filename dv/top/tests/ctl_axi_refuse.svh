@@ -50,7 +50,7 @@ class ctl_axi_refuse extends ctl_base;
 
     // Load good shadow tables for beams 0 and 1
     load_element(0, 7);
-    load_element(1, 11);
+    load_element(1, 11 % env.n_elem);
 
     // Send a burst to beam 1 while its commit is pending
     dln_report::note("ctl_axi_refuse: burst to a target with a pending commit");

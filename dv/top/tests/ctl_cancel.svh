@@ -29,8 +29,12 @@ class ctl_cancel extends ctl_base;
     bit [3:0] code;
     bit slverr;
     bit [31:0] value;
-    bit [31:0] multi = 32'h2 | 32'h8 | (32'd1 << TGT_AUX);
+    bit [31:0] expected;
+    int late_beam = env.n_user / 2;
+    int mask_elem = (env.n_elem > 25) ? 25 : env.n_elem - 1;
+    bit [31:0] multi = 32'h2 | (32'd1 << TGT_AUX);
     bit [31:0] late_pair = 32'h1 | (32'd1 << TGT_CAL);
+    bit [31:0] mask_pair = (32'd1 << late_beam) | (32'd1 << TGT_MASK);
     longint multi_time;
     longint late_time;
     longint mask_time;
@@ -38,20 +42,23 @@ class ctl_cancel extends ctl_base;
     ctl_state_t earlier;
     real worst_db;
 
-    if (env.n_user < 4) begin
-      dln_report::error("ctl_cancel needs four user beams (large build)");
-      return;
-    end
     dln_report::note("ctl_cancel: bring-up");
     run_pass_through(24000);
 
-    // Load shadows that the cancelled entry would have brought live
-    load_element(1, 13);
-    load_element(3, 15);
+    // Load shadows that the cancelled entry would have brought live, with the calibration bank
+    // standing in for beam 3 in a build without it
+    load_element(1, 13 % env.n_elem);
+    if (env.n_user > 3) begin
+      load_element(3, 15);
+      multi |= 32'h8;
+    end else begin
+      load_cal_one(3, 32'h0000_2000);
+      multi |= 32'd1 << TGT_CAL;
+    end
     load_aux_set(4);
 
-    // Cancel the auxiliary set out of {1, 3, aux}, which cancels the whole entry
-    dln_report::note("ctl_cancel: cancel the auxiliary set out of {1, 3, aux}");
+    // Cancel the auxiliary set out of the three-target entry, which cancels it whole
+    dln_report::note($sformatf("ctl_cancel: cancel the auxiliary set out of 0x%03h", multi));
     read_state(earlier);
     multi_time = env.commit_time(1500);
     env.commit_ok(multi, multi_time, 8'd2);
@@ -70,23 +77,24 @@ class ctl_cancel extends ctl_base;
 
     // Cancel {cal} of a {0, cal} entry after T
     dln_report::note("ctl_cancel: cancel {cal} after T of {0, cal}");
-    load_element(0, 16);
+    load_element(0, env.n_elem / 2);
     load_cal_one(1, 32'h0000_2000);
     late_time = env.commit_time(600);
     env.commit_ok(late_pair, late_time, 8'd3);
 
     // Measure the CANCEL write on a target with nothing pending, then aim at T + 4
-    timed_cancel(32'h4, longint'(env.cycle()) + 4, code, slverr, done_time);
+    timed_cancel(32'd1 << late_beam, longint'(env.cycle()) + 4, code, slverr, done_time);
     dln_report::check_eq(code, CODE_CANCEL_NONE, "code of the probe cancel");
     late_cancel(32'd1 << TGT_CAL, late_pair, late_time, "{cal} of {0, cal}");
 
-    // Cancel {2} of a {2, mask} entry after T
-    dln_report::note("ctl_cancel: cancel {2} after T of {2, mask}");
-    load_element(2, 18);
-    env.write_reg(REG_MASK_SHADOW, 32'd1 << 25);
+    // Cancel the beam out of a {beam, mask} entry after T
+    dln_report::note($sformatf(
+                     "ctl_cancel: cancel {%0d} after T of {%0d, mask}", late_beam, late_beam));
+    load_element(late_beam, env.n_elem / 2 + 2);
+    env.write_reg(REG_MASK_SHADOW, 32'd1 << mask_elem);
     mask_time = env.commit_time(600);
-    env.commit_ok(32'h4 | (32'd1 << TGT_MASK), mask_time, 8'd4);
-    late_cancel(32'h4, 32'h4 | (32'd1 << TGT_MASK), mask_time, "{2} of {2, mask}");
+    env.commit_ok(mask_pair, mask_time, 8'd4);
+    late_cancel(32'd1 << late_beam, mask_pair, mask_time, "the beam of {beam, mask}");
     dln_report::measure("cancel_write_cycles", real'(cancel_latency));
 
     // Check that every target of both entries applied
@@ -95,9 +103,12 @@ class ctl_cancel extends ctl_base;
     env.read_reg(REG_EPOCH_OTHER, value);
     dln_report::check_eq(value[23:8], 16'h0403,
                          "mask and calibration epochs after the late cancels");
-    env.read_reg(REG_EPOCH_USER, value);
-    dln_report::check_eq(value[23:0], 24'h040103, "user epochs after the late cancels");
-    expect_reg(REG_MASK_ACTIVE, 32'd1 << 25, "MASK_ACTIVE after the late cancel");
+    expected = 0;
+    for (int b = 0; b < env.n_user; b++) expected[8*b+:8] = 8'd1;
+    expected[7:0] = 8'd3;
+    expected[8*late_beam+:8] = 8'd4;
+    expect_reg(REG_EPOCH_USER, expected, "user epochs after the late cancels");
+    expect_reg(REG_MASK_ACTIVE, 32'd1 << mask_elem, "MASK_ACTIVE after the late cancel");
     expect_reg(REG_PENDING, 0, "PENDING at the end");
     check_outputs("cancel_error_db", worst_db);
     check_epoch_regs("after the cancels");

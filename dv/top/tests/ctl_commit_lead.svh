@@ -22,6 +22,8 @@ class ctl_commit_lead extends ctl_base;
   endtask
 
   virtual task run();
+    int refused_beam = (env.n_user > 2) ? 2 : 0;
+    bit [31:0] probe = 32'd1 << (env.n_user - 1);
     bit [3:0] code;
     bit hit;
     bit [31:0] value;
@@ -30,11 +32,11 @@ class ctl_commit_lead extends ctl_base;
 
     dln_report::note("ctl_commit_lead: bring-up");
     run_pass_through(20000);
-    load_element(1, 9);
-    load_element(2, 10);
+    load_element(1, env.n_elem / 4 + 1);
+    load_element(refused_beam, env.n_elem / 4 + 2);
 
     // Measure the COMMIT write with a refused request
-    timed_commit(32'h8, env.time_now() & ~64'hF, 8'd9, longint'(env.cycle()) + 8, code, done_time);
+    timed_commit(probe, env.time_now() & ~64'hF, 8'd9, longint'(env.cycle()) + 8, code, done_time);
     dln_report::check_eq(code, CODE_LATE, "code of the probe commit");
     expect_irq(32'(1) << IRQ_COMMIT_ERR, "probe commit");
     dln_report::measure("commit_write_cycles", real'(commit_latency));
@@ -46,10 +48,10 @@ class ctl_commit_lead extends ctl_base;
 
     // Commit with T = TIME + 63, refused
     dln_report::note("ctl_commit_lead: T = TIME + 63");
-    commit_at_lead(32'h4, COMMIT_MIN_LEAD - 1, 8'd3, hit);
+    commit_at_lead(32'd1 << refused_beam, COMMIT_MIN_LEAD - 1, 8'd3, hit);
     void'(dln_report::check(hit, "no COMMIT write completed with T = TIME + 63"));
 
-    // Check that beam 1 switched at its T and beam 2 never did
+    // Check that beam 1 switched at its T and the refused beam never did
     env.wait_time(env.time_now() + 16 * 80);
     env.wait_cycles(800);
     check_outputs("commit_lead_error_db", worst_db);

@@ -18,7 +18,11 @@ class ctl_commit_refuse extends ctl_base;
   endtask
 
   virtual task run();
-    bit [16:0] beam3 = AXI_USER_BASE + 17'(3 * AXI_REGION_BYTES);
+    int pending_beam = (env.n_user > 2) ? 2 : 0;
+    bit [31:0] pending_target = 32'd1 << pending_beam;
+    bit [16:0] open_addr = AXI_USER_BASE + 17'(3 * AXI_REGION_BYTES);
+    bit [31:0] open_target = 32'h8;
+    bit [31:0] absent;
     bit [31:0] vector[MAX_ELEM];
     bit [31:0] words[N_SUB][MAX_ELEM];
     bit [127:0] data[$];
@@ -46,11 +50,16 @@ class ctl_commit_refuse extends ctl_base;
     commit_settled(env.all_user_targets(), 8'd1);
 
     // Load shadows that a wrongly accepted commit would bring live
-    load_element(1, 9);
-    load_element(2, 10);
+    load_element(1, env.n_elem / 4 + 1);
+    load_element(pending_beam, env.n_elem / 4 + 2);
 
     dln_report::note("ctl_commit_refuse: NO_TARGET");
     refuse("NO_TARGET", 32'h0, env.commit_time(512), 8'd9, CODE_NO_TARGET);
+
+    // Name only user beams that the build lacks and reserved bits
+    absent = 32'hFFFF & ~env.all_user_targets() & ~(32'h7 << TGT_AUX);
+    refuse($sformatf("NO_TARGET with only absent or reserved bits 0x%04h", absent), absent,
+           env.commit_time(512), 8'd9, CODE_NO_TARGET);
 
     dln_report::note("ctl_commit_refuse: UNALIGNED");
     refused_time = env.commit_time(512) + 8;
@@ -62,16 +71,21 @@ class ctl_commit_refuse extends ctl_base;
     refuse("LATE past", 32'h2, now - 160, 8'd9, CODE_LATE);
     refuse("UNALIGNED before LATE", 32'h2, now - 152, 8'd9, CODE_UNALIGNED);
 
-    // Leave beam 2 pending, then overlap it
-    dln_report::note("ctl_commit_refuse: PENDING");
+    // Leave one beam pending, then overlap it
+    dln_report::note($sformatf("ctl_commit_refuse: PENDING on beam %0d", pending_beam));
     pending_time = env.commit_time(3000);
-    env.commit_ok(32'h4, pending_time, 8'd4);
-    refuse("PENDING", 32'h6, env.commit_time(600), 8'd9, CODE_PENDING);
-    refuse("LATE before PENDING", 32'h4, now, 8'd9, CODE_LATE);
+    env.commit_ok(pending_target, pending_time, 8'd4);
+    refuse("PENDING", 32'h2 | pending_target, env.commit_time(600), 8'd9, CODE_PENDING);
+    refuse("LATE before PENDING", pending_target, now, 8'd9, CODE_LATE);
 
-    // Hold beam 3 open on the loader and commit it with beam 1
-    dln_report::note("ctl_commit_refuse: AXI_OPEN");
-    foreach (vector[e]) vector[e] = (e == 12) ? UNITY_Q14 : 0;
+    // Hold beam 3 open on the loader and commit it with beam 1. Use the auxiliary set in a
+    // build without beam 3.
+    if (env.n_user < 4) begin
+      open_addr   = AXI_AUX_BASE;
+      open_target = 32'd1 << TGT_AUX;
+    end
+    dln_report::note($sformatf("ctl_commit_refuse: AXI_OPEN on target 0x%03h", open_target));
+    foreach (vector[e]) vector[e] = (e == 12 % env.n_elem) ? UNITY_Q14 : 0;
     dln_env::flat_table(vector, words);
     for (int k = 0; k < N_SUB; k++)
       for (int e = 0; e < MAX_ELEM; e += 4) begin
@@ -81,7 +95,7 @@ class ctl_commit_refuse extends ctl_base;
     env.axi.w_idle_percent = 90;
     fork
       begin
-        env.axi.write_burst(beam3, data, strb, resp);
+        env.axi.write_burst(open_addr, data, strb, resp);
       end
       begin
         bit found;
@@ -89,19 +103,20 @@ class ctl_commit_refuse extends ctl_base;
         bit [31:0] value;
         longint unsigned since = env.axi.aw_cycle;
         wait_aw_accepted(since);
-        env.model.axi_open(env.axi.aw_cycle, TIME_NONE, 32'h8);
-        poll_reg(REG_AXI_OPEN, 32'h8, 32'h8, 50, found, seen, value);
-        void'(dln_report::check(found, "AXI_OPEN never showed beam 3"));
-        refuse("AXI_OPEN", 32'hA, env.commit_time(512), 8'd9, CODE_AXI_OPEN);
-        refuse("PENDING before AXI_OPEN", 32'hC, env.commit_time(512), 8'd9, CODE_PENDING);
+        env.model.axi_open(env.axi.aw_cycle, TIME_NONE, open_target);
+        poll_reg(REG_AXI_OPEN, open_target, open_target, 50, found, seen, value);
+        void'(dln_report::check(found, "AXI_OPEN never showed the open target"));
+        refuse("AXI_OPEN", 32'h2 | open_target, env.commit_time(512), 8'd9, CODE_AXI_OPEN);
+        refuse("PENDING before AXI_OPEN", pending_target | open_target, env.commit_time(512), 8'd9,
+               CODE_PENDING);
       end
     join
     env.axi.w_idle_percent = 0;
     env.model.axi_open_until[$] = longint'(env.axi.b_cycle);
-    dln_report::check_eq(resp, AXI_RESP_OKAY, "BRESP of the slow burst to beam 3");
-    env.model.axi_store(beam3, data);
+    dln_report::check_eq(resp, AXI_RESP_OKAY, "BRESP of the slow burst to the open target");
+    env.model.axi_store(open_addr, data);
 
-    // Check past every refused time that only beam 2 switched
+    // Check past every refused time that only the pending beam switched
     dln_report::note("ctl_commit_refuse: outputs after the refused times");
     env.wait_time(pending_time + 16 * 80);
     env.wait_cycles(800);

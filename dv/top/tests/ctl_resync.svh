@@ -13,8 +13,8 @@ class ctl_resync extends ctl_base;
 
     dln_report::note("ctl_resync: bring-up");
     run_pass_through(30000);
-    load_element(0, 16);
-    load_element(1, 17);
+    load_element(0, env.n_elem / 2);
+    load_element(1, env.n_elem / 2 + 1);
 
     // Commit {0, mask of element 3}, reached at the pulse, and {1}, cancelled by it
     env.write_reg(REG_MASK_SHADOW, 32'h8);
@@ -46,7 +46,7 @@ class ctl_resync extends ctl_base;
     env.read_reg(REG_STATUS, value);
     dln_report::check_eq(value[STATUS_ALIGNING], 1, "STATUS.ALIGNING after the pulse");
     dln_report::check_eq(value[STATUS_RUNNING], 0, "STATUS.RUNNING after the pulse");
-    env.commit(32'h4, next_sync + 1024, 8'd9, code);
+    env.commit(32'h2, next_sync + 1024, 8'd9, code);
     dln_report::check_eq(code, CODE_NO_TIME, "commit during realignment");
     env.read_reg(REG_COMMIT_STATUS, value);
     dln_report::check_eq(value[11:8], 0, "SYNC_CODE after the next commit request");

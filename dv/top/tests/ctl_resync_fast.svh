@@ -12,8 +12,8 @@ class ctl_resync_fast extends ctl_base;
 
     dln_report::note("ctl_resync_fast: bring-up");
     run_pass_through(30000);
-    load_element(0, 16);
-    load_element(1, 17);
+    load_element(0, env.n_elem / 2);
+    load_element(1, env.n_elem / 2 + 1);
 
     // Commit {0, mask of element 3}, reached at the pulse, and {1}, cancelled by it
     env.write_reg(REG_MASK_SHADOW, 32'h8);
