@@ -177,8 +177,11 @@ the rows below. The row sum is formed to within one R LSB per auxiliary beam of 
 value in each part, and the element is rounded to nearest at Q4.14 (18 bits) before the
 rows above use it. The weight is the conjugate of the element, rounded to Q4.12 by adding
 2^-13 and truncating, so halves round up. A correct engine therefore adds no bias at the
-Q4.14 step and an eighth of a weight LSB on average at the last step. The weight range is
-that of Q4.12, and what the engine does with a solution outside it is not specified.
+Q4.14 step and an eighth of a weight LSB on average at the last step. A solution outside
+the formats saturates. The row sum is clamped to a 32-bit signed word, each element
+saturates at the ends of Q4.14 and the rows above use the saturated value, and each weight
+part saturates at the ends of Q4.12, so the conjugate of a most negative imaginary part
+becomes the largest positive one. No test drives a solution past these limits.
 
 A reset drops the pair in progress and any rows captured so far, and no solution leaves
 until the next start. A row captured in the first cycle after a reset is kept.

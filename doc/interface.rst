@@ -133,7 +133,8 @@ cycle, which takes ``INIT_SWEEP_CYCLES`` cycles (32 in both builds), and sets
    * - APB
      - ``pready`` and ``pslverr`` low, ``prdata`` zero. An access in progress waits
      - An access waiting from the sweep completes in the first cycle with ``INIT_DONE``
-       high
+       high, or one cycle later for a ``COMMIT`` or ``CANCEL`` write, which keeps its
+       check wait state
    * - AXI4 write
      - ``awready``, ``wready`` and ``bvalid`` low, ``bid`` and ``bresp`` zero
      - ``awready`` high while no burst is open
@@ -464,7 +465,11 @@ taken from the restart frame until its problems restart are discarded and not co
 ``SKIPS``. The problems restart between one and three rounds after the restart frame, once
 a whole round of snapshots from the restart frame onward has been captured. When they
 restart, the beam's ``SOLVER_STATUS.FAULT`` clears, the solver takes the beam's
-``AUX_SEL``, and a post window of the beam in progress is aborted.
+``AUX_SEL``, and a post window of the beam in progress is aborted. An adapt reset or an
+auxiliary-set switch that zeroes the beam's canceller also clears ``FAULT`` and aborts the
+post window at the request, within two cycles of the ``ADAPT_CTRL`` write or when the
+switching frame leaves the beamformer. Until the problems restart, ``FAULT`` can be set
+again only by an update that was already in the solver.
 
 .. list-table::
    :header-rows: 1
@@ -1098,7 +1103,8 @@ its map. The C header ``sw/dln_regs.h`` gives the same offsets and fields.
 
 Every APB access completes with zero or more wait states. A ``COMMIT`` or ``CANCEL``
 write takes one wait state for its checks, and other accesses take none. A misaligned
-address counts as unmapped, and reserved bits of read-write registers read as zero.
+address counts as unmapped, and reserved bits of read-write registers read as zero, except
+in ``COMMIT`` and ``CANCEL``, which read back the whole word written.
 
 Interrupts
 ~~~~~~~~~~
