@@ -25,6 +25,13 @@ module dln_afb
   logic [FRAME_W-1:0] hist_rd_frame_p1;
   logic [SLOT_W-1:0] hist_rd_slot_p1;
   logic [HIST_W-1:0] hist_rd_data_p2[N_FRAME];
+  logic [GEN_W-1:0] hist_gen_q;
+  logic hist_new_timeline;
+  logic [N_FRAME-1:0] hist_wr_onehot;
+  logic hist_written_en;
+  logic [N_FRAME-1:0] hist_written_d;
+  logic [N_FRAME-1:0] hist_written_q;
+  logic [N_FRAME-1:0] hist_keep_p2;
   logic [N_FRAME-1:0][PROTO_INDEX_W-1:0] coef_index_p1;
   dln_afb_coef_t [N_FRAME-1:0] coef_p2;
   dln_afb_twid_t twiddle1_q;
@@ -73,6 +80,39 @@ module dln_afb
     );
   end
 
+  // Track RAMs written on this timeline
+  assign hist_new_timeline = (ingress_afb_side.gen != hist_gen_q);
+  assign hist_wr_onehot = N_FRAME'(1) << hist_wr_frame;
+  assign hist_written_d = hist_new_timeline ? hist_wr_onehot : (hist_written_q | hist_wr_onehot);
+  assign hist_written_en = hist_new_timeline || ((hist_written_q & hist_wr_onehot) == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_gen_q <= '0;
+    end else if (hist_new_timeline) begin
+      hist_gen_q <= ingress_afb_side.gen;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_written_q <= '0;
+    end else if (hist_written_en) begin
+      hist_written_q <= hist_written_d;
+    end
+  end
+
+  // Sample the flags with the read address. A RAM still holding an older
+  // timeline, or nothing since reset, reads as zero, because a valid frame must
+  // not mix generations.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_keep_p2 <= '0;
+    end else begin
+      hist_keep_p2 <= hist_written_q;
+    end
+  end
+
   // Look up the tap of each RAM. A RAM whose frame is d frames old holds
   // x[t - n] with n = 16 d + 15 - slot.
   always_comb begin
@@ -113,7 +153,8 @@ module dln_afb
     dln_afb_branch_t branch_fft_odd_p6;
 
     for (genvar frame = 0; frame < N_FRAME; frame++) begin : g_pick
-      assign hist_branch_sample_p2[frame] = hist_rd_data_p2[frame][elem*ELEM_DATA_W+:ELEM_DATA_W];
+      assign hist_branch_sample_p2[frame] = hist_rd_data_p2[frame][elem*ELEM_DATA_W+:ELEM_DATA_W] &
+          {ELEM_DATA_W{hist_keep_p2[frame]}};
     end
 
     dln_afb_branch u_branch (

@@ -78,10 +78,13 @@ def timeline_samples(rng, h, length, phase):
 
 
 def reference(h, x, frame, phase):
-    """X[e, k] of a frame (index in its timeline) from the interface formula."""
+    """X[e, k] of a frame (index in its timeline) from the interface formula.
+
+    Samples before the timeline's first sample are zero."""
     last = HOP * frame + 15
     n = np.arange(TAPS)
-    window = x[:, last - n]
+    padded = np.concatenate([np.zeros((N_ELEM, TAPS - HOP), dtype=complex), x], axis=1)
+    window = padded[:, last - n + TAPS - HOP]
     k = np.arange(N_SUB)
     rotate = np.exp(-2j * np.pi * np.outer(k, phase + last - n) / N_SUB)
     return G_A * (window * h[None, :]) @ rotate.T
@@ -112,6 +115,7 @@ def main():
         """Valid frames from sync_time, then a cut fill frame or a reset."""
         x = timeline_samples(rng, h, frames * HOP, sync_time % N_SUB)
         checked = 0
+        partial = 0
         for f in range(frames):
             tag = (sync_time + HOP * f) % 2 ** 64
             if reset_at is not None and f == reset_at:
@@ -120,17 +124,22 @@ def main():
                     cycles.append((1, 0, 0, 0, 0, junk()[:, 0]))
                 break
             emit(1, gen, tag, HOP, x[:, f * HOP:(f + 1) * HOP])
+            expected.append((len(cycles) - 1, tag, f, reference(h, x, f, sync_time % N_SUB)))
             if f >= TAPS // HOP - 1:
-                expected.append((len(cycles) - 1, tag, reference(h, x, f, sync_time % N_SUB)))
                 checked += 1
+            else:
+                partial += 1
         if cut is not None:
             emit(0, gen, (sync_time + HOP * frames) % 2 ** 64, cut, zeros)
-        print(f"prep: generation {gen} from {sync_time:#x}, {checked} frames with a full window")
+        print(f"prep: generation {gen} from {sync_time:#x}, {partial} frames with a partial "
+              f"window and {checked} with a full one")
 
-    # Invalid frames before the first release, the last one cut short
+    # Invalid frames before the first release, the last one cut short. The
+    # ingress holds the tag at 0 until then, so only RAM 0 is written and the
+    # first timeline meets the RAMs as they power up.
     for i in range(20):
-        emit(0, 0, 16 * i, HOP, junk())
-    emit(0, 0, 16 * 20, 7, junk())
+        emit(0, 0, 0, HOP, junk())
+    emit(0, 0, 0, 7, junk())
 
     # Two timelines, each ended by a sync with a fill frame that is cut short
     timeline(1, 0x0000000123456780, 60, cut=5)
@@ -160,8 +169,8 @@ def main():
     # Expected subbands in output order: slot, lane, element
     with open(out / "afb_expect.txt", "w") as f:
         f.write(f"{len(expected)}\n")
-        for _, tag, X in expected:
-            f.write(f"{tag:016x}\n")
+        for _, tag, index, X in expected:
+            f.write(f"{tag:016x} {index}\n")
             for slot in range(HOP):
                 for lane in range(2):
                     k = lane * 16 + int(f"{slot:04b}"[::-1], 2)
@@ -171,7 +180,7 @@ def main():
     with open(out / "afb_roles.txt", "w") as f:
         f.write(" ".join(str(r) for r in roles) + "\n")
 
-    peak = max(np.max(np.abs(X.real)) for _, _, X in expected)
+    peak = max(np.max(np.abs(X.real)) for _, _, _, X in expected)
     print(f"prep: {len(cycles)} cycles, {len(expected)} frames to check, "
           f"largest expected part {peak:.0f}")
 

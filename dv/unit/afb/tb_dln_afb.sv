@@ -17,6 +17,9 @@ module tb_dln_afb;
   // anywhere in the chain would reach.
   localparam real MAX_BIAS_LSB = 0.5;
 
+  // Frames of a timeline whose window reaches back before its first sample
+  localparam int unsigned N_EARLY = N_FRAME;
+
   logic clk;
   logic rst_n;
   dln_cpx_t [N_ELEM-1:0] ingress_afb_data;
@@ -44,6 +47,14 @@ module tb_dln_afb;
   int tags_read;
   int frames_checked;
   int frames_skipped;
+  int next_index;
+  int frame_index;
+  int early_checked;
+  int starts_seen;
+  int starts_stale;
+  real early_worst_error;
+  logic [GEN_W-1:0] last_gen;
+  logic [ELEM_DATA_W*N_ELEM-1:0] hist_peek[N_FRAME][HOP];
   int samples_checked;
   int failures;
   logic [TIME_W-1:0] next_tag;
@@ -54,15 +65,49 @@ module tb_dln_afb;
   real bias_sum[N_SUB][2];
   int bias_count[N_SUB][2];
 
-  // Read the next expected frame tag. All ones is off the frame grid and never matches.
+  // Read the next expected frame tag and its index in the timeline. All ones is off the frame
+  // grid and never matches.
   task automatic read_next_tag();
     if (tags_read < frames_expected) begin
-      void'($fscanf(expect_fd, "%h\n", next_tag));
+      void'($fscanf(expect_fd, "%h %d\n", next_tag, next_index));
       tags_read++;
     end else begin
       next_tag = '1;
     end
   endtask
+
+  // Expose the history RAMs
+  for (genvar frame = 0; frame < N_FRAME; frame++) begin : g_peek
+    assign hist_peek[frame] = u_dut.g_hist[frame].u_ram.mem_q;
+  end
+
+  // Count history words left from before a timeline start. Without them a start would not
+  // exercise the zero history at all.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_gen = '0;
+    end else begin
+      if (ingress_afb_side.valid && (ingress_afb_side.slot == '0) &&
+          (ingress_afb_side.gen != last_gen)) begin
+        int stale;
+        stale = 0;
+        for (int frame = 0; frame < N_FRAME; frame++) begin
+          for (int address = 0; address < HOP; address++) begin
+            if (hist_peek[frame][address] != '0) begin
+              stale++;
+            end
+          end
+        end
+        starts_seen++;
+        if (stale > 0) begin
+          starts_stale++;
+        end
+        $display("progress: generation %0d starts at tag %h over %0d nonzero history words",
+                 ingress_afb_side.gen, ingress_afb_side.tag, stale);
+      end
+      last_gen = ingress_afb_side.gen;
+    end
+  end
 
   // Compare one part against the model
   task automatic compare(input int elem, input string part, input int unsigned subband,
@@ -80,11 +125,16 @@ module tb_dln_afb;
     if ((error > worst_error) || (-error > worst_error)) begin
       worst_error = error > 0.0 ? error : -error;
     end
+    if ((frame_index < N_EARLY) && ((error > early_worst_error) || (-error > early_worst_error)))
+    begin
+      early_worst_error = error > 0.0 ? error : -error;
+    end
     if ((error > MAX_ABS_ERR) || (error < -MAX_ABS_ERR)) begin
       failures++;
       if (failures <= 10) begin
-        $display("ERROR: tag %h element %0d subband %0d %s got %0d want %.2f", afb_comb_side.tag,
-                 elem, subband, part, got, want);
+        $display(
+            "ERROR: tag %h (frame %0d of its timeline) element %0d subband %0d %s got %0d want %.2f",
+            afb_comb_side.tag, frame_index, elem, subband, part, got, want);
       end
     end
   endtask
@@ -121,6 +171,7 @@ module tb_dln_afb;
     end else if (afb_comb_side.valid) begin
       if (afb_comb_side.slot == '0) begin
         checking = (afb_comb_side.tag == next_tag);
+        frame_index = next_index;
         if (!checking) begin
           frames_skipped++;
         end
@@ -140,6 +191,9 @@ module tb_dln_afb;
         end
         if (afb_comb_side.slot == SLOT_W'(HOP - 1)) begin
           frames_checked++;
+          if (frame_index < N_EARLY) begin
+            early_checked++;
+          end
           checking = 1'b0;
           if (frames_checked % 10 == 0) begin
             $display("progress: %0d of %0d frames checked, tag %h", frames_checked,
@@ -166,6 +220,11 @@ module tb_dln_afb;
     frames_checked = 0;
     tags_read = 0;
     frames_skipped = 0;
+    early_checked = 0;
+    starts_seen = 0;
+    starts_stale = 0;
+    early_worst_error = 0.0;
+    frame_index = 0;
     samples_checked = 0;
     failures = 0;
     signal_power = 0.0;
@@ -230,14 +289,22 @@ module tb_dln_afb;
       @(posedge clk);
     end
 
-    $display("result: %0d frames checked, %0d valid frames without a full window skipped",
+    $display("result: %0d frames checked, %0d valid frames outside the model skipped",
              frames_checked, frames_skipped);
     $display("result: %0d samples, worst part error %.3f LSB (limit %.1f)", samples_checked,
              worst_error, MAX_ABS_ERR);
+    $display("result: %0d frames in the first %0d of a timeline checked, worst part error %.3f LSB",
+             early_checked, N_EARLY, early_worst_error);
+    $display("result: %0d of %0d timeline starts found stale words in the history", starts_stale,
+             starts_seen);
     $display("result: wideband error %.1f dB below signal (limit %.1f dB)", 10.0 * $log10
              (signal_power / error_power), MIN_SNR_DB);
     if ((frames_checked != frames_expected) || (samples_checked == 0)) begin
       $display("ERROR: %0d of %0d expected frames seen", frames_checked, frames_expected);
+      failures++;
+    end
+    if ((early_checked == 0) || (starts_seen == 0) || (starts_stale != starts_seen)) begin
+      $display("ERROR: timeline starts not exercised over a stale history");
       failures++;
     end
     if (10.0 * $log10(signal_power / error_power) < MIN_SNR_DB) begin
