@@ -74,6 +74,13 @@ input ``t mod 32`` of its samples. This is the 2x-oversampling circular shift, a
 no multiplexer. Note also that a frame is computed from its own samples as they arrive, so
 its result never depends on the length of the frame after it.
 
+Each RAM has a flag that is set when the RAM is written on the current timeline. Every
+flag clears at reset and whenever the input generation changes, except the flag of the RAM
+that takes the new frame. The flags are sampled with the read address, and a RAM whose
+flag is clear reads as zero at the branch multipliers. The first 15 frames of a timeline
+therefore see zeros where the RAMs still hold the previous timeline or their contents
+from before a reset.
+
 The 32-point FFT is a radix-2 decimation-in-frequency pipeline with two paths and delay
 commutators of 8, 4, 2 and 1 words. It takes ``u[j]`` and ``u[j + 16]`` in slot ``j`` and
 gives subbands ``bitrev4(s)`` and ``16 + bitrev4(s)`` in slot ``s``, which is the slot
@@ -131,9 +138,12 @@ Results
 The unit test (``make unit-afb``) drives 32 elements with wideband noise, tones and
 full-scale patterns through four timelines. Three of them end in a sync with a cut-short
 fill frame, one ends in a reset in mid-traffic, and the first follows invalid frames of
-which the last is cut short. The test compares every subband sample of every valid frame
-with a full window against a float model of the analysis formula of the interface
-specification.
+which the last is cut short. The first timeline starts over RAMs that hold their power-up
+contents and one invalid frame, and the others start over the previous timeline's samples.
+The test compares every subband sample of every valid frame that leaves the bank before
+the reset against a float model of the analysis formula of the interface specification,
+with zero samples before each timeline's first sample. A bound checker also asserts that
+a valid frame is never given a history word written with another generation.
 
 .. list-table::
    :header-rows: 1
@@ -142,10 +152,13 @@ specification.
      - Result
      - Bound
    * - Error power of the wideband elements (-12 dBFS per part) below their subband power
-     - 72.7 dB
+     - 72.0 dB
      - at least 70 dB
    * - Largest error of any part, tones and saturated samples included
      - 1.18 LSB
+     - 3 LSB
+   * - Largest error of any part in the first 16 frames of a timeline (64 frames)
+     - 1.13 LSB
      - 3 LSB
 
 Synthesis bank

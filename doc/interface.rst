@@ -356,6 +356,10 @@ oversampled. With ``h[n]`` the 256-tap real prototype, ``W = exp(j 2 pi / 32)``,
 
    X[e,k,m] = G_A * sum_{n=0}^{255} h[n] * x_e[t_m - n] * W^(-k (t_m - n))
 
+In this sum the element samples before the ``SYNC_TIME`` of the frame's timeline are zero.
+The first 15 valid frames of a timeline are therefore made from its own samples alone,
+whatever the lanes carried before the release or the block held before a reset.
+
 Subband ``k`` is centred at ``k x 14.4 MHz`` (``k = 16`` is the Nyquist band). The
 synthesis bank rebuilds each user beam from its subband samples ``Y[b,k,m]``:
 

@@ -77,7 +77,7 @@ Each figure is printed by the named test as a `MEASURE` line when `make test` ru
 | Commits every 50 us with shadow loads, all beams running: lost or repeated samples | none | none in 34,860 blocks | none in 17,430 blocks | `make top TEST=dp_soak` |
 | Commits every 50 us (re-points with the auxiliary set) while every beam adapts: lost or repeated samples | none | none in 4 x 17,726 blocks | none in 2 x 16,892 blocks | `make top TEST=adp_soak` |
 | Steered beam against the float model | -60 dB or better | -63.6 dB (worst beam) | -63.4 dB | `make top TEST=ctl_steer` |
-| Analysis bank error, wideband | 70 dB below signal | 72.7 dB | not run | `make unit-afb` |
+| Analysis bank error, wideband | 70 dB below signal | 72.0 dB | not run | `make unit-afb` |
 | Synthesis bank reconstruction, wideband | 60 dB below signal | 75.1 dB | not run | `make unit-sfb` |
 | Prototype aliasing and distortion | -65 dB or better | -88.7 dB, -92.1 dB | same table | `make proto` |
 | Output SINR after 256 updates, two interferers 30 dB above noise, below the optimum for the same auxiliary subspace | within 3 dB | 0.8 to 0.9 dB (full band), 1.5 to 2.0 dB (in band) | 0.3 dB | `make top TEST=adp_converge` |
