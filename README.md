@@ -91,13 +91,13 @@ Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow c
 (`make synth`, large build, one channel of each repeated unit, no wire parasitics). The
 weight bank is synthesized whole in both builds (`make synth SYNTH_UNITS="wbank wbank_small"`),
 with its beam weight tables in register-file macros, and its cell count leaves out the
-macros. The wbank rows were timed with buffered input ports, and the other rows come from
+macros. The wbank and afb rows were timed with buffered input ports, and the other rows come from
 an earlier run without that step.
 
 | Unit | Cells | Worst setup slack |
 | --- | --- | --- |
 | ingress (one lane) | 12,200 | 317 ps |
-| afb (one element) | 100,817 | 522 ps |
+| afb (one element) | 101,531 | 577 ps |
 | cmac_sum (one 32-term beam sum) | 164,767 | 216 ps |
 | comb control | 20,959 | 597 ps |
 | canc (one beam) | 88,718 | 577 ps |
