@@ -11,6 +11,11 @@ foreach lib $::env(MACRO_LIBS) {
 foreach lib [concat $::env(CELL_LIBS) $::env(MACRO_LIBS)] {
   read_liberty $lib
 }
+if {[info exists ::env(UNIT_NETLISTS)]} {
+  foreach netlist $::env(UNIT_NETLISTS) {
+    read_verilog $netlist
+  }
+}
 read_verilog $out/netlist.v
 link_design $::env(UNIT_TOP)
 read_sdc $::env(SDC_FILE)

@@ -37,14 +37,32 @@ done
 # Check the RAM wrappers as flops and as macro tiles
 bash syn/ram_check.sh "$out/ramcheck"
 
-# Synthesize and time one unit: name, top, then parameters, extra sources and black boxes
+# Netlists of the units that fill a unit's black boxes, and of theirs in turn
+sub_netlists() {
+  local arg
+  for arg in $(awk -v name="$1" '$1 == name {$1 = $2 = ""; print}' syn/units.list); do
+    if [[ $arg == sub:* ]]; then
+      sub_netlists "${arg#sub:}"
+      echo "$out/${arg#sub:}/netlist.v"
+    fi
+  done
+}
+export -f sub_netlists
+
+# Synthesize and time one unit: name, top, then parameters, extra sources, black boxes,
+# another file list and the units that fill the black boxes
 run_unit() {
   local name=$1 top=$2
   shift 2
-  local params=() files=() blackboxes=() arg
+  local params=() files=() blackboxes=() arg netlists=()
+  local file_list=$FILE_LIST
+  for arg in "$@"; do
+    [[ $arg == list:* ]] && file_list=${arg#list:}
+  done
   for arg in "$@"; do
     case "$arg" in
-      file:*) grep -qx "${arg#file:}" "$FILE_LIST" || files+=("${arg#file:}") ;;
+      list:* | sub:*) ;;
+      file:*) grep -qx "${arg#file:}" "$file_list" || files+=("${arg#file:}") ;;
       blackbox:*) blackboxes+=("${arg#blackbox:}") ;;
       *) params+=("$arg") ;;
     esac
@@ -55,13 +73,30 @@ run_unit() {
   local start=$SECONDS
   echo "synth: $name started ($top ${params[*]})"
 
-  if ! UNIT_TOP=$top UNIT_DIR=$dir UNIT_PARAMS="${params[*]}" UNIT_FILES="${files[*]}" \
-    UNIT_BLACKBOXES="${blackboxes[*]}" TMPDIR=/tmp yosys -q -l "$dir/yosys.log" -c syn/synth_unit.tcl > /dev/null 2>&1; then
+  # Keep the black boxes of a unit whose parts come from other units, and time it whole
+  local keep=""
+  if [[ " $* " == *" sub:"* ]]; then
+    keep=1
+    mapfile -t netlists < <(sub_netlists "$name")
+    for arg in "${netlists[@]}"; do
+      [ -f "$arg" ] || { echo "synth: $name FAILED, no netlist $arg"; return 0; }
+    done
+  fi
+
+  # Cap the memory of Yosys and ABC, because the flat small build needs most of the machine
+  if ! (
+    ulimit -v $((${SYNTH_MEM_GB:-14} * 1024 * 1024))
+    FILE_LIST=$file_list UNIT_TOP=$top UNIT_DIR=$dir UNIT_PARAMS="${params[*]}" \
+      UNIT_FILES="${files[*]}" UNIT_BLACKBOXES="${blackboxes[*]}" UNIT_KEEP_BLACKBOXES=$keep \
+      TMPDIR=/tmp \
+      yosys -q -l "$dir/yosys.log" -c syn/synth_unit.tcl > /dev/null 2>&1
+  ); then
     echo "synth: $name FAILED in Yosys (see $dir/yosys.log)"
     grep -E "ERROR|error:" "$dir/yosys.log" | head -5 | sed 's/^/  /'
     return 0
   fi
-  if ! UNIT_TOP=$top UNIT_DIR=$dir openroad -no_splash -exit syn/sta_unit.tcl > "$dir/sta.log" 2>&1; then
+  if ! UNIT_TOP=$top UNIT_DIR=$dir UNIT_NETLISTS="${netlists[*]}" \
+    openroad -no_splash -exit syn/sta_unit.tcl > "$dir/sta.log" 2>&1; then
     echo "synth: $name FAILED in OpenROAD (see $dir/sta.log)"
     grep -E "^Error" "$dir/sta.log" | head -5 | sed 's/^/  /'
     return 0
@@ -76,7 +111,33 @@ units=$(grep -v '^\s*#' syn/units.list | awk -v only="${SYNTH_UNITS:-}" '
   NF && (only == "" || index(" " only " ", " " $1 " "))')
 [ -n "$units" ] || { echo "synth: no unit matches '${SYNTH_UNITS:-}'"; exit 1; }
 echo "synth: $(wc -l <<< "$units") units, $jobs at a time, clock $CLOCK_PERIOD ps"
-xargs -P "$jobs" -L 1 bash -c 'run_unit "$@"' _ <<< "$units"
+
+# Run the units made of other units last, in the order listed
+leaves=$(grep -v ' sub:' <<< "$units" || true)
+wholes=$(grep ' sub:' <<< "$units" || true)
+[ -z "$leaves" ] || xargs -P "$jobs" -L 1 bash -c 'run_unit "$@"' _ <<< "$leaves"
+[ -z "$wholes" ] || xargs -P 1 -L 1 bash -c 'run_unit "$@"' _ <<< "$wholes"
+
+# Count the cells, macros or area of a unit with those of the units in its black boxes
+unit_count() {
+  local name=$1 kind=$2 arg count module instances boxes
+  local dir=$out/$name
+  case "$kind" in
+    cells) count=$(awk '$NF == "cells" {print $1; exit}' "$dir/stat.txt") ;;
+    macros) count=$(awk '$NF == "cells" {print $1; exit}' "$dir/macros.txt" 2> /dev/null || true) ;;
+    area) count=$(awk '/Chip area for module/ {printf "%.0f", $NF}' "$dir/stat.txt") ;;
+  esac
+  count=${count:-0}
+  for arg in $(awk -v name="$name" '$1 == name {$1 = $2 = ""; print}' syn/units.list); do
+    [[ $arg == sub:* ]] || continue
+    module=$(awk -v name="${arg#sub:}" '$1 == name {print $2}' syn/units.list)
+    instances=$(grep -c "^ *$module " "$dir/netlist.v" || true)
+    boxes=0
+    [ "$kind" = cells ] && boxes=$instances
+    count=$((count - boxes + instances * $(unit_count "${arg#sub:}" "$kind")))
+  done
+  echo "$count"
+}
 
 # Tabulate standard cells, macros, area, slack and the worst path of each unit
 summary=$out/summary.txt
@@ -85,7 +146,8 @@ failed=0
   printf '%-12s %-36s %9s %6s %11s %9s  %s\n' unit top cells macros "area um2" "slack ps" "worst path"
   while read -r name top rest; do
     dir=$out/$name
-    params=$(tr ' ' '\n' <<< "$rest" | { grep '=' || true; } | sed 's/^N_//' | paste -sd, -)
+    params=$(tr ' ' '\n' <<< "$rest" | { grep -E '=|^list:' || true; } | sed 's/^N_//; s/^list://' |
+      paste -sd, -)
     top="$top${params:+ ($params)}"
     slack=$(awk '$1 == "slack" && $2 ~ /^-?[0-9.]+$/ {print $2}' "$dir/timing.txt" 2> /dev/null || true)
     if [ -z "$slack" ]; then
@@ -93,12 +155,10 @@ failed=0
       failed=$((failed + 1))
       continue
     fi
-    cells=$(awk '$NF == "cells" {print $1; exit}' "$dir/stat.txt")
-    macros=0
-    [ -f "$dir/macros.txt" ] && macros=$(awk '$NF == "cells" {print $1; exit}' "$dir/macros.txt")
-    macros=${macros:-0}
+    cells=$(unit_count "$name" cells)
+    macros=$(unit_count "$name" macros)
     cells=$((cells - macros))
-    area=$(awk '/Chip area for module/ {printf "%.0f", $NF}' "$dir/stat.txt")
+    area=$(unit_count "$name" area)
     path=$(awk '$1 == "path" {print $4 " -> " $5; exit}' "$dir/timing.txt" | sed 's/\$_[A-Z0-9_]*//g')
     printf '%-12s %-36s %9s %6s %11s %9s  %s\n' "$name" "$top" "$cells" "$macros" "$area" "$slack" "$path"
   done <<< "$units"

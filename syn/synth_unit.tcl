@@ -59,8 +59,11 @@ tee -q -o $out/stat.txt stat {*}$lib_args
 # Macro count and area on their own
 tee -q -o $out/macros.txt stat {*}$lib_args t:fake*
 
-# Drop the black boxes, which have their own units, so the netlist links alone
-foreach module $::env(UNIT_BLACKBOXES) {
-  delete t:$module
+# Drop the black boxes, which have their own units, so the netlist links alone,
+# unless the unit is timed whole with their netlists
+if {![info exists ::env(UNIT_KEEP_BLACKBOXES)] || $::env(UNIT_KEEP_BLACKBOXES) eq ""} {
+  foreach module $::env(UNIT_BLACKBOXES) {
+    delete t:$module
+  }
 }
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v

@@ -44,11 +44,16 @@ module tb_top
     end
   end
 
+  // Drop the parameters on a gate-level netlist, which has none
+`ifdef DLN_GATES
+  dln_top dut (
+`else
   dln_top #(
       .N_ELEM(N_ELEM),
       .N_USER(N_USER),
       .N_AUX (N_AUX)
   ) dut (
+`endif
       .clk_i             (clk),
       .rst_ni            (sys.rst_n),
       .sync_i            (sys.sync),
