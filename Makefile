@@ -51,13 +51,23 @@ elab:
 	bash syn/elab.sh $(RTL_LARGE) large $(BUILD)/elab
 	bash syn/elab.sh $(RTL_SMALL) small $(BUILD)/elab
 
-# Unit synthesis and static timing of the large build (SYNTH_UNITS="a b" picks units)
+# Unit synthesis and static timing of the large build and the whole small build
+# (SYNTH_UNITS="a b" picks units)
 synth:
 	bash syn/synth.sh $(BUILD)/synth
 
 # RAM wrappers as flops and as macro tiles against the macro models, also run by synth
 ram-check:
 	JOBS=$(JOBS) bash syn/ram_check.sh $(BUILD)/ram-check
+
+# Gate-level runs of the small build's netlist: one top-level test and a reset from X
+GATES_UNIT  ?= top_small
+GATES_TEST  ?= dp_smoke
+
+.PHONY: gates
+gates:
+	JOBS=$(JOBS) GATES_UNIT=$(GATES_UNIT) GATES_TEST=$(GATES_TEST) \
+	  bash syn/gates.sh $(BUILD)/synth $(BUILD)/gates
 
 # Unit testbench: dv/unit/<name>/files.f, optional prep.py before and check.py after the run
 unit-%: FORCE

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Unit synthesis and static timing of the large build
+# Unit synthesis and static timing of the large build, and of the whole small build
 set -euo pipefail
 cd "$(dirname "$0")/.."
 

@@ -59,11 +59,22 @@ tee -q -o $out/stat.txt stat {*}$lib_args
 # Macro count and area on their own
 tee -q -o $out/macros.txt stat {*}$lib_args t:fake*
 
-# Drop the black boxes, which have their own units, so the netlist links alone,
-# unless the unit is timed whole with their netlists
+# Drop the black boxes, which have their own units, so the netlist links alone.
+# A unit timed whole with their netlists keeps them, without the parameters that the
+# netlists no longer take.
 if {![info exists ::env(UNIT_KEEP_BLACKBOXES)] || $::env(UNIT_KEEP_BLACKBOXES) eq ""} {
   foreach module $::env(UNIT_BLACKBOXES) {
     delete t:$module
+  }
+} else {
+  foreach module $::env(UNIT_BLACKBOXES) {
+    tee -q -o $out/box.il dump t:$module
+    set dump [open $out/box.il]
+    set names [regexp -all -inline -line {^\s*parameter \\(\S+)} [read $dump]]
+    close $dump
+    foreach {line name} $names {
+      setparam -unset $name t:$module
+    }
   }
 }
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
