@@ -61,7 +61,7 @@ ram-check:
 	JOBS=$(JOBS) bash syn/ram_check.sh $(BUILD)/ram-check
 
 # Gate-level runs of the small build's netlist: one top-level test and a reset from X
-GATES_UNIT  ?= top_small
+GATES_UNIT  ?= top_small_hier
 GATES_TEST  ?= dp_smoke
 
 .PHONY: gates

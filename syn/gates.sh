@@ -4,11 +4,12 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 
 synth=${1:-build/synth}
-unit=${GATES_UNIT:-top_small}
+unit=${GATES_UNIT:-top_small_hier}
 out=${2:-build/gates}
 test=${GATES_TEST:-dp_smoke}
 seed=${GATES_SEED:-1}
 jobs=${JOBS:-2}
+mem_kb=$((${GATES_MEM_GB:-12} * 1024 * 1024))
 mkdir -p "$out"
 
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
@@ -24,7 +25,8 @@ unit_netlists() {
   echo "$synth/$1/netlist.v"
 }
 
-# Check the tools and the netlists
+# Check the tools and the netlists. Yosys, Verilator and Icarus are each capped at
+# GATES_MEM_GB, because the machine is shared.
 for tool in yosys verilator iverilog vvp; do
   command -v "$tool" > /dev/null || { echo "gates: $tool is not available"; exit 1; }
 done
@@ -53,7 +55,8 @@ echo "gates: flattening the cells into $modules with Yosys"
   echo "opt_clean -purge"
   echo "write_verilog -noattr $out/gates.v"
 } > "$out/flatten.ys"
-if ! TMPDIR=/tmp yosys -q -l "$out/flatten.log" -s "$out/flatten.ys" > /dev/null 2>&1; then
+if ! (ulimit -v "$mem_kb" && TMPDIR=/tmp exec yosys -q -l "$out/flatten.log" -s "$out/flatten.ys") \
+  > /dev/null 2>&1; then
   echo "gates: Yosys FAILED (see $out/flatten.log)"
   grep -E "ERROR" "$out/flatten.log" | head -5
   exit 1
@@ -65,10 +68,10 @@ failed=0
 echo "gates: building tb_top on the netlist with Verilator"
 grep -E '_pkg\.sv$|^-G' rtl/dln_small.f > "$out/rtl.f"
 grep -v '^dv/unit/' dv/top/files.f > "$out/tb.f"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-  --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" -Idv/common \
+if ! (ulimit -v "$mem_kb" && exec verilator --binary --timing --assert -Wno-fatal \
+  -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" -Idv/common \
   -DDLN_GATES --top-module tb_top -f "$out/rtl.f" "$out/gates.v" syn/models/*.sv \
-  -f "$out/tb.f" --Mdir "$out/vl" -o ../Vtb > "$out/verilator.log" 2>&1; then
+  -f "$out/tb.f" --Mdir "$out/vl" -o ../Vtb) > "$out/verilator.log" 2>&1; then
   tail -20 "$out/verilator.log"
   echo "gates: Verilator build FAILED"
   failed=1
@@ -87,9 +90,9 @@ fi
 
 # Start every flop at X in Icarus and check the control outputs through reset
 echo "gates: building the reset run with Icarus"
-if ! iverilog -g2012 -o "$out/reset_x.vvp" -s tb_dln_reset_x syn/test/tb_dln_reset_x.sv \
-  "${netlists[@]}" syn/models/*.sv "$cell_dir"/*RVT*.v "$cell_dir"/empty.v \
-  > "$out/iverilog.log" 2>&1; then
+if ! (ulimit -v "$mem_kb" && exec iverilog -g2012 -o "$out/reset_x.vvp" -s tb_dln_reset_x \
+  syn/test/tb_dln_reset_x.sv "${netlists[@]}" syn/models/*.sv "$cell_dir"/*RVT*.v "$cell_dir"/empty.v \
+  ) > "$out/iverilog.log" 2>&1; then
   tail -20 "$out/iverilog.log"
   echo "gates: Icarus build FAILED"
   failed=1
