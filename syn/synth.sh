@@ -106,9 +106,20 @@ run_unit() {
 export -f run_unit
 export out
 
-# Run the units in parallel, or only those named in SYNTH_UNITS
-units=$(grep -v '^\s*#' syn/units.list | awk -v only="${SYNTH_UNITS:-}" '
-  NF && (only == "" || index(" " only " ", " " $1 " "))')
+# Run the units in parallel, or only those named in SYNTH_UNITS and the units that fill
+# their black boxes
+only=" ${SYNTH_UNITS:-} "
+previous=""
+while [ "$only" != "$previous" ]; do
+  previous=$only
+  for name in $previous; do
+    for arg in $(awk -v name="$name" '$1 == name {$1 = $2 = ""; print}' syn/units.list); do
+      [[ $arg == sub:* && $only != *" ${arg#sub:} "* ]] && only+="${arg#sub:} "
+    done
+  done
+done
+units=$(grep -v '^\s*#' syn/units.list | awk -v only="$only" '
+  NF && (only == "  " || index(only, " " $1 " "))')
 [ -n "$units" ] || { echo "synth: no unit matches '${SYNTH_UNITS:-}'"; exit 1; }
 echo "synth: $(wc -l <<< "$units") units, $jobs at a time, clock $CLOCK_PERIOD ps"
 

@@ -60,7 +60,11 @@ table of 30 deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a 
 `make test` on instrumented builds and fails below 90% of the RTL's lines or branches or
 on a cover point that is missed and not listed. `make proto` regenerates the prototype table,
 and `make synth` runs the RAM wrapper check (`make ram-check`) and the unit synthesis and
-timing. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
+timing. `make gates` takes the small build's synthesized netlist to gate level. It runs
+`dp_smoke` on `tb_top` in Verilator, built with `DLN_GATES` and without the bound checkers,
+which need the RTL hierarchy, and it runs a reset from unknown flop state in Icarus with the
+ASAP7 cell models, which checks every control output of the reset table in the interface
+specification. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
 Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
 specification, the microarchitecture, the filter bank design, the design review and the
 verification plan. The C register header is `sw/dln_regs.h`.
@@ -87,27 +91,47 @@ Each figure is printed by the named test as a `MEASURE` line when `make test` ru
 | Dip before the first post after an element mask with the auxiliary weights unchanged, and SINR after it, below the optimum for the masked array | within 3 dB after 256 updates | dip 17.0 to 21.9 dB, then 3.3 to 4.1 dB (in band), missed | dip 24.9 to 27.5 dB, then 4.8 to 5.0 dB (in band), missed | `make top TEST=adp_mask` |
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
 
-Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
-(`make synth`, large build, one channel of each repeated unit, no wire parasitics). The
-weight bank is synthesized whole in both builds (`make synth SYNTH_UNITS="wbank wbank_small"`),
-with its beam weight tables in register-file macros, and its cell count leaves out the
-macros. The wbank rows were timed with buffered input ports, and the other rows come from
-an earlier run without that step.
+Synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
+(`make synth`, no wire parasitics). Before timing, every input port is buffered and
+high-fanout nets are repaired, as placement would do. Cell counts leave out the macros.
+The large build is synthesized per channel: each repeated unit is mapped once, flat, with
+one element, beam or lane. The weight bank is synthesized flat and whole in both builds,
+and its macros are mostly the beam weight tables in register-file macros (552 in the large
+build and 72 in the small build).
 
-| Unit | Cells | Worst setup slack |
-| --- | --- | --- |
-| ingress (one lane) | 12,200 | 317 ps |
-| afb (one element) | 100,817 | 522 ps |
-| cmac_sum (one 32-term beam sum) | 164,767 | 216 ps |
-| comb control | 20,959 | 597 ps |
-| canc (one beam) | 88,718 | 577 ps |
-| power (four beams) | 48,658 | 592 ps |
-| sfb (one beam) | 59,206 | 162 ps |
-| wbank, large build (weight tables: 552 fakeregfile_32x46 macros, 45,492 um2) | 52,019 | 239 ps |
-| wbank, small build (weight tables: 72 fakeregfile_32x46 macros, 5,934 um2) | 20,131 | 505 ps |
-| snap | 11,998 | 824 ps |
-| qrd (without its cell array) | 47,127 | 468 ps |
-| qrd boundary and internal cells | 66,215 and 108,997 | 785 ps and 789 ps |
+| Unit | Cells | Macros | Worst setup slack |
+| --- | --- | --- | --- |
+| ingress (one lane) | 12,188 | 0 | 198 ps |
+| afb (one element) | 100,753 | 0 | 583 ps |
+| afb history RAM (16 x 1024) | 1 | 23 | 1518 ps |
+| comb control (one element, one user and one auxiliary beam) | 20,950 | 0 | 583 ps |
+| cmac_sum (one 32-term beam sum) | 164,767 | 0 | 211 ps |
+| canc (one beam) | 88,598 | 12 | 589 ps |
+| power (four beams) | 48,658 | 0 | 592 ps |
+| sfb (one beam) | 59,442 | 16 | 125 ps |
+| wbank, large build | 60,208 | 553 | 206 ps |
+| wbank, small build | 22,201 | 73 | 321 ps |
+| snap | 13,597 | 56 | 825 ps |
+| qrd (without its cell array) | 46,940 | 82 | 475 ps |
+| qrd boundary cell | 66,215 | 0 | 785 ps |
+| qrd internal cell | 108,997 | 0 | 789 ps |
+
+The whole small build (`make synth SYNTH_UNITS=top_small_hier`) is synthesized in one run
+with its hierarchy kept where it repeats. The parts in the second table are each mapped once
+in their own run, and the rest of the block is mapped flat around them as black boxes. The
+assembled netlist is then timed whole, so paths that cross the part boundaries are included.
+A flat run of the whole small build did not fit, because Yosys had reached 8.6 GB in
+coarse optimization, before technology mapping, after 33 minutes, and it was stopped.
+
+| Small build | Instances | Cells | Macros | Worst setup slack |
+| --- | --- | --- | --- | --- |
+| whole block, timed whole | 1 | TOTAL_CELLS | TOTAL_MACROS | TOTAL_SLACK |
+| analysis branch (afb_branch) | 8 | 39,001 | 0 | 238 ps |
+| analysis FFT (afb_fft) | 8 | 20,928 | 0 | 175 ps |
+| comb with its 12 beam sums as black boxes (comb_small) | 1 | 9,611 | 0 | 532 ps |
+| beam sum of 8 terms (cmac_small) | 12 | 40,905 | 0 | 224 ps |
+| qrd internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
+| synthesis channel (sfb_chan) | 2 | 58,288 | 16 | 222 ps |
 
 ## Known issues
 
@@ -137,7 +161,14 @@ an earlier run without that step.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- Not built yet: layout (`make pnr`) and the gate-level run. `make coverage` is not part of
+- `make gates` does not complete on the small build, because neither simulator can build
+  its netlist on a machine with 23 GB. Verilator had passed 6 GB after ten minutes on the
+  beamformer alone (about 510,000 cells) without finishing, and Icarus needs about 1.1 GB
+  per 100,000 cells to compile the netlist with the ASAP7 cell models, or about 23 GB for
+  the whole block. So neither `dp_smoke` nor the reset from unknown state has passed on a
+  synthesized netlist yet. The reset check itself was tried on a stand-in for `dln_top`,
+  where it passed and caught an output left unknown.
+- Not built yet: layout (`make pnr`). `make coverage` is not part of
   CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
   gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
   point hit, and no complete run has been made since. Verilator gives package functions no
