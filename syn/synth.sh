@@ -170,7 +170,8 @@ failed=0
     macros=$(unit_count "$name" macros)
     cells=$((cells - macros))
     area=$(unit_count "$name" area)
-    path=$(awk '$1 == "path" {print $4 " -> " $5; exit}' "$dir/timing.txt" | sed 's/\$_[A-Z0-9_]*//g')
+    path=$(awk '$1 == "path" {print $2, $4 " -> " $5}' "$dir/timing.txt" | sort -g -k1,1 | head -1 |
+      cut -d' ' -f2- | sed 's/\$_[A-Z0-9_]*//g')
     printf '%-12s %-36s %9s %6s %11s %9s  %s\n' "$name" "$top" "$cells" "$macros" "$area" "$slack" "$path"
   done <<< "$units"
 

@@ -117,21 +117,23 @@ build and 72 in the small build).
 | qrd internal cell | 108,997 | 0 | 789 ps |
 
 The whole small build (`make synth SYNTH_UNITS=top_small_hier`) is synthesized in one run
-with its hierarchy kept where it repeats. The parts in the second table are each mapped once
-in their own run, and the rest of the block is mapped flat around them as black boxes. The
-assembled netlist is then timed whole, so paths that cross the part boundaries are included.
-A flat run of the whole small build did not fit, because Yosys had reached 8.6 GB in
-coarse optimization, before technology mapping, after 33 minutes, and it was stopped.
+with its hierarchy kept where it repeats. Each repeated part in the table below the whole
+block is mapped once in its own run, and the rest of the block is mapped flat around the
+parts, which it holds as black boxes. The assembled netlist is then timed whole, so paths
+that cross the part boundaries are included. Its worst path is the same inverse FFT
+twiddle product as in the sfb unit. A flat run of the whole small build was tried first and
+stopped after 33 minutes, because Yosys already held 8.6 GB in coarse optimization, before
+technology mapping multiplies the netlist, and the machine has 23 GB for several runs.
 
 | Small build | Instances | Cells | Macros | Worst setup slack |
 | --- | --- | --- | --- | --- |
-| whole block, timed whole | 1 | TOTAL_CELLS | TOTAL_MACROS | TOTAL_SLACK |
+| whole block, timed whole | 1 | 2,227,391 | 141 | 222 ps |
 | analysis branch (afb_branch) | 8 | 39,001 | 0 | 238 ps |
 | analysis FFT (afb_fft) | 8 | 20,928 | 0 | 175 ps |
-| comb with its 12 beam sums as black boxes (comb_small) | 1 | 9,611 | 0 | 532 ps |
+| comb control, timed with its 12 beam sums (comb_small) | 1 | 9,611 | 0 | 532 ps |
 | beam sum of 8 terms (cmac_small) | 12 | 40,905 | 0 | 224 ps |
 | qrd internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
-| synthesis channel (sfb_chan) | 2 | 58,288 | 16 | 222 ps |
+| synthesis channel (sfb_chan) | 2 | 58,272 | 16 | 222 ps |
 
 ## Known issues
 
@@ -166,8 +168,7 @@ coarse optimization, before technology mapping, after 33 minutes, and it was sto
   beamformer alone (about 510,000 cells) without finishing, and Icarus needs about 1.1 GB
   per 100,000 cells to compile the netlist with the ASAP7 cell models, or about 23 GB for
   the whole block. So neither `dp_smoke` nor the reset from unknown state has passed on a
-  synthesized netlist yet. The reset check itself was tried on a stand-in for `dln_top`,
-  where it passed and caught an output left unknown.
+  synthesized netlist yet.
 - Not built yet: layout (`make pnr`). `make coverage` is not part of
   CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
   gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
