@@ -55,36 +55,40 @@ echo "gates: flattening the cells into $modules with Yosys"
   echo "opt_clean -purge"
   echo "write_verilog -noattr $out/gates.v"
 } > "$out/flatten.ys"
+failed=0
 if ! (ulimit -v "$mem_kb" && TMPDIR=/tmp exec yosys -q -l "$out/flatten.log" -s "$out/flatten.ys") \
   > /dev/null 2>&1; then
+  tail -5 "$out/flatten.log"
   echo "gates: Yosys FAILED (see $out/flatten.log)"
-  grep -E "ERROR" "$out/flatten.log" | head -5
-  exit 1
+  failed=1
 fi
 
 # Build the top-level testbench on the netlist, with the packages it imports and without
 # the bound checkers, which need the RTL hierarchy
-failed=0
-echo "gates: building tb_top on the netlist with Verilator"
 grep -E '_pkg\.sv$|^-G' rtl/dln_small.f > "$out/rtl.f"
 grep -v '^dv/unit/' dv/top/files.f > "$out/tb.f"
-if ! (ulimit -v "$mem_kb" && exec verilator --binary --timing --assert -Wno-fatal \
-  -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" -Idv/common \
-  -DDLN_GATES --top-module tb_top -f "$out/rtl.f" "$out/gates.v" syn/models/*.sv \
-  -f "$out/tb.f" --Mdir "$out/vl" -o ../Vtb) > "$out/verilator.log" 2>&1; then
-  tail -20 "$out/verilator.log"
-  echo "gates: Verilator build FAILED"
-  failed=1
+if [ "$failed" -ne 0 ]; then
+  echo "gates: $test not run, no flattened netlist"
 else
-  # Run one top-level test on the netlist
-  echo "gates: running $test, seed $seed"
-  mkdir -p "$out/$test"
-  (cd "$out/$test" && ../Vtb +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed") > "$out/$test/run.log" 2>&1 || true
-  grep -E "MEASURE|^checks|^TEST" "$out/$test/run.log" | sed 's/^/  /'
-  if ! grep -q "^TEST PASSED" "$out/$test/run.log"; then
-    echo "gates: $test FAILED on the netlist (see $out/$test/run.log)"
+  echo "gates: building tb_top on the netlist with Verilator"
+  if ! (ulimit -v "$mem_kb" && exec verilator --binary --timing --assert -Wno-fatal \
+    -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" \
+    -Idv/common -DDLN_GATES --top-module tb_top -f "$out/rtl.f" "$out/gates.v" \
+    syn/models/*.sv -f "$out/tb.f" --Mdir "$out/vl" -o ../Vtb) > "$out/verilator.log" 2>&1; then
+    tail -20 "$out/verilator.log"
+    echo "gates: Verilator build FAILED"
     failed=1
+  else
+    # Run one top-level test on the netlist
+    echo "gates: running $test, seed $seed"
+    mkdir -p "$out/$test"
+    (cd "$out/$test" && ../Vtb +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
+      +verilator+seed+"$seed") > "$out/$test/run.log" 2>&1 || true
+    grep -E "MEASURE|^checks|^TEST" "$out/$test/run.log" | sed 's/^/  /'
+    if ! grep -q "^TEST PASSED" "$out/$test/run.log"; then
+      echo "gates: $test FAILED on the netlist (see $out/$test/run.log)"
+      failed=1
+    fi
   fi
 fi
 
