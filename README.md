@@ -163,12 +163,14 @@ technology mapping multiplies the netlist, and the machine has 23 GB for several
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- `make gates` does not complete on the small build, because neither simulator can build
-  its netlist on a machine with 23 GB. Verilator had passed 6 GB after ten minutes on the
-  beamformer alone (about 510,000 cells) without finishing, and Icarus needs about 1.1 GB
-  per 100,000 cells to compile the netlist with the ASAP7 cell models, or about 23 GB for
-  the whole block. So neither `dp_smoke` nor the reset from unknown state has passed on a
-  synthesized netlist yet.
+- `make gates` fails on the small build, because neither simulator can build its netlist
+  on a machine with 23 GB shared by several runs. Yosys, flattening the cell functions into
+  the netlist for Verilator, stopped at its 10 GB cap (`GATES_MEM_GB`), and Icarus was
+  stopped when the machine ran out of memory at 8.5 GB. In separate trials, Verilator had
+  passed 6 GB in ten minutes on the beamformer (about 510,000 cells) without finishing, and
+  Icarus needed 1.1 GB to compile 100,000 cells with the ASAP7 cell models, which is about
+  24 GB for the whole block. So neither `dp_smoke` nor the reset from unknown state has
+  passed on a synthesized netlist yet.
 - Not built yet: layout (`make pnr`). `make coverage` is not part of
   CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
   gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
