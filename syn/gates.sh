@@ -43,7 +43,7 @@ cell_libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_*.lib*)
 macro_libs=$(ls "$lib_dir"/fake*.lib)
 
 # Give the cells their Liberty functions and flatten them into the design modules, whose
-# hierarchy is kept so that Verilator builds each repeated part once
+# hierarchy is kept so that each repeated part appears once
 echo "gates: flattening the cells into $modules with Yosys"
 {
   for lib in $cell_libs; do echo "read_liberty -ignore_miss_func $lib"; done

@@ -83,9 +83,9 @@ run_unit() {
     done
   fi
 
-  # Cap the memory of Yosys and ABC, because the flat small build needs most of the machine
+  # Cap the memory of Yosys and ABC at SYNTH_MEM_GB, because other runs share the machine
   if ! (
-    ulimit -v $((${SYNTH_MEM_GB:-14} * 1024 * 1024))
+    ulimit -v $((${SYNTH_MEM_GB:-12} * 1024 * 1024))
     FILE_LIST=$file_list UNIT_TOP=$top UNIT_DIR=$dir UNIT_PARAMS="${params[*]}" \
       UNIT_FILES="${files[*]}" UNIT_BLACKBOXES="${blackboxes[*]}" UNIT_KEEP_BLACKBOXES=$keep \
       TMPDIR=/tmp \

@@ -62,9 +62,10 @@ on a cover point that is missed and not listed. `make proto` regenerates the pro
 and `make synth` runs the RAM wrapper check (`make ram-check`) and the unit synthesis and
 timing. `make gates` takes the small build's synthesized netlist to gate level. It runs
 `dp_smoke` on `tb_top` in Verilator, built with `DLN_GATES` and without the bound checkers,
-which need the RTL hierarchy, and it runs a reset from unknown flop state in Icarus with the
-ASAP7 cell models, which checks every control output of the reset table in the interface
-specification. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
+which need the RTL hierarchy. It then starts every flop at X in Icarus with the ASAP7 cell
+models, holds `rst_ni` low for 8 cycles and checks every control output of the reset table
+in the interface specification for 200 cycles after the release, against the table's
+values until `INIT_DONE`. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
 Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
 specification, the microarchitecture, the filter bank design, the design review and the
 verification plan. The C register header is `sw/dln_regs.h`.
