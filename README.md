@@ -64,8 +64,8 @@ timing. `make gates` takes the small build's synthesized netlist to gate level. 
 `dp_smoke` on `tb_top` in Verilator, built with `DLN_GATES` and without the bound checkers,
 which need the RTL hierarchy. It then starts every flop at X in Icarus with the ASAP7 cell
 models, holds `rst_ni` low for 8 cycles and checks every control output of the reset table
-in the interface specification for 200 cycles after the release, against the table's
-values until `INIT_DONE`. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
+in the interface specification for 200 cycles after the release. It also compares them
+with the table's values during reset and the clearing sweep. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
 Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
 specification, the microarchitecture, the filter bank design, the design review and the
 verification plan. The C register header is `sw/dln_regs.h`.
