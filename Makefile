@@ -102,8 +102,9 @@ coverage:
 formal:
 	bash scripts/run_formal.sh
 
-# One-line RTL mutants, each on its own copy of rtl/ (dv/mutants/table.tsv)
-MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 )))
+# One-line RTL mutants, each on its own copy of rtl/ (dv/mutants/table.tsv). Each mutant builds
+# with two compile jobs and then simulates on one thread, so three quarters of the cores run mutants.
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) * 3 / 4 )))
 
 .PHONY: mutants
 mutants:

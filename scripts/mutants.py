@@ -405,6 +405,22 @@ def run_test(folder, test, make_jobs, timeout):
     return "failed", sim_passed, (reasons or [f"make exit status {status}"])[0][:160], seconds
 
 
+def last_seconds(build, test):
+    """Seconds of the test's last run under make test or make coverage in the build folder."""
+    if test.startswith("unit-"):
+        name = f"unit_{test[5:]}__"
+    else:
+        name = test.replace(":", "_")
+    seconds = 0
+    for logs in (Path(build) / "logs", Path(build) / "coverage" / "logs"):
+        path = logs / f"{name}.log.seconds"
+        if path.exists():
+            words = path.read_text().split()
+            if words and words[0].isdigit():
+                seconds = max(seconds, int(words[0]))
+    return seconds
+
+
 def known_survivors():
     """Mutant ids listed as known issues (mutant:<id> in dv/known_issues.list)."""
     path = Path("dv/known_issues.list")
@@ -442,22 +458,30 @@ def run(args):
             row["found"] = number
             jobs.append(row)
 
-    # Run the unmodified RTL once per test beside the mutants
+    # Run the unmodified RTL once per test beside the mutants. Start the longest tests first,
+    # as timed by the last run of the suite, and among one test's runs those with a proof.
     tests = sorted({row["test"] for row in jobs})
+    last = {test: last_seconds(args.build, test) for test in tests}
+    queue = [(-last[test], 0, "base", test) for test in tests]
+    for row in jobs:
+        proof = (PROOFS / f"{row['id']}.eqy").exists()
+        queue.append((-last[row["test"]], 1 if proof else 2, "mutant", row))
+    queue.sort(key=lambda item: item[:2])
     print(f"mutants: {len(jobs)} mutants and {len(tests)} baselines, {args.jobs} at a time, "
           f"JOBS={args.make_jobs} each")
     baseline = {}
     begin = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
-        for test in tests:
-            folder = work / f"base-{test.replace(':', '-')}"
-            prepare(folder)
-            futures[pool.submit(run_test, folder, test, args.make_jobs, args.timeout)] = ("base", test)
-        for row in jobs:
-            folder = work / row["id"]
-            prepare(folder, (row, row["found"]))
-            futures[pool.submit(run_mutant, folder, row, args.make_jobs, args.timeout)] = ("mutant", row)
+        for _, _, what, item in queue:
+            if what == "base":
+                folder = work / f"base-{item.replace(':', '-')}"
+                prepare(folder)
+                futures[pool.submit(run_test, folder, item, args.make_jobs, args.timeout)] = (what, item)
+            else:
+                folder = work / item["id"]
+                prepare(folder, (item, item["found"]))
+                futures[pool.submit(run_mutant, folder, item, args.make_jobs, args.timeout)] = (what, item)
         for future in as_completed(futures):
             what, item = futures[future]
             state, sim_passed, reason, seconds = future.result()
@@ -547,7 +571,7 @@ def main():
     draw_parser.add_argument("--top-up", action="store_true", help="add rows up to 30 live rows")
     run_parser = sub.add_parser("run", help="run every row of the table")
     run_parser.add_argument("--jobs", type=int,
-                            default=int(os.environ.get("MUTANT_JOBS", 0)) or max(1, (os.cpu_count() or 2) // 2))
+                            default=int(os.environ.get("MUTANT_JOBS", 0)) or max(1, (os.cpu_count() or 2) * 3 // 4))
     run_parser.add_argument("--make-jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per test in seconds")
     run_parser.add_argument("--build", default="build")

@@ -4,6 +4,8 @@ set -uo pipefail
 
 build=${BUILD:-build}
 limit=${FORMAL_TIMEOUT:-400}
+jobs=${FORMAL_JOBS:-$(( $(nproc) / 2 ))}
+[ "$jobs" -lt 1 ] && jobs=1
 mkdir -p "$build/formal"
 out=$(cd "$build/formal" && pwd)
 
@@ -32,27 +34,26 @@ if [ ${#runs[@]} -eq 0 ]; then
   exit 1
 fi
 
-# Run each task and read its verdict from the SymbiYosys log
-passed=0
-failed=0
-known_failed=0
-summary=()
-start_all=$SECONDS
-for run in "${runs[@]}"; do
-  sby=${run%%:*}
-  task=${run##*:}
+# Run one task and write its verdict line beside its log
+run_task() {
+  local run=$1
+  local sby=${run%%:*}
+  local task=${run##*:}
+  local name
   name=$(basename "$(dirname "$sby")")
-  work="$out/${name}_$task"
-  log="$out/${name}_$task.log"
+  local work="$out/${name}_$task"
+  local log="$out/${name}_$task.log"
   echo "formal: $name $task running"
-  start=$SECONDS
+  local start=$SECONDS
   (cd "$(dirname "$sby")" && timeout "$limit" sby -f -d "$work" "$(basename "$sby")" "$task") \
     > "$log" 2>&1
-  rc=$?
-  took=$((SECONDS - start))
+  local rc=$?
+  local took=$((SECONDS - start))
+  local verdict
   verdict=$(grep -oE "DONE \([A-Z]+" "$log" | tail -1 | sed 's/DONE (//')
   [ "$rc" -eq 124 ] && verdict=TIMEOUT
   [ -z "$verdict" ] && verdict=ERROR
+  local how
   how=$(awk -v t="$task" '
     $0 ~ "^" t ": depth" || /^depth/ {d = $NF}
     $0 ~ "^" t ": mode" || /^mode/ {m = $NF}
@@ -61,8 +62,36 @@ for run in "${runs[@]}"; do
       else if (m == "bmc") print "bounded to depth " d
       else print m " within depth " d
     }' "$sby")
-  id="formal:$name:$task"
-  if [ "$verdict" = PASS ] && [ "$rc" -eq 0 ]; then
+  local id="formal:$name:$task"
+  local state=FAIL
+  [ "$verdict" = PASS ] && [ "$rc" -eq 0 ] && state=PASS
+  echo "$state|$id|$verdict|$how|$took|$log" > "$log.verdict"
+  echo "formal: $state $id ($how, ${took} s)"
+}
+export -f run_task
+export out limit
+
+# Run the tasks side by side, each prove task takes two cores (base case and induction)
+start_all=$SECONDS
+rm -f "$out"/*.verdict
+printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -I{} bash -c 'run_task "$1"' _ {}
+
+# Read the verdicts in task order
+passed=0
+failed=0
+known_failed=0
+summary=()
+for run in "${runs[@]}"; do
+  sby=${run%%:*}
+  task=${run##*:}
+  name=$(basename "$(dirname "$sby")")
+  log="$out/${name}_$task.log"
+  if [ -f "$log.verdict" ]; then
+    IFS='|' read -r state id verdict how took log < "$log.verdict"
+  else
+    state=FAIL id="formal:$name:$task" verdict=ERROR how="no verdict" took=0
+  fi
+  if [ "$state" = PASS ]; then
     passed=$((passed + 1))
     line="PASS  $id ($how, ${took} s)"
     is_known "$id" && line="$line, listed as a known issue but passed: take it off dv/known_issues.list"
@@ -74,7 +103,6 @@ for run in "${runs[@]}"; do
     line="FAIL  $id $verdict ($how, ${took} s, log $log)"
     grep -E "failed assertion|unreached cover|ERROR" "$log" | head -5 | sed 's/^/      /'
   fi
-  echo "formal: $line"
   summary+=("$line")
 done
 
