@@ -145,7 +145,10 @@ def main():
                     hit_rule = number
                     break
                 continue
+            kind, _, arm = kind.partition(" ")
             if pattern not in text or kind not in (fields["t"], "both"):
+                continue
+            if arm and fields.get("o") != arm:
                 continue
             hit_rule = number
             break
@@ -157,8 +160,10 @@ def main():
     print(f"exclusions from {args.exclusions}:")
     for number, (file, kind, pattern, reason) in rules:
         print(f"  {file}: {kind} '{pattern}' ({matches[number]} points): {reason}")
-        if kind not in KINDS + ("both", "function"):
-            failures.append(f"{args.exclusions}:{number}: kind must be line, branch, both or function")
+        kind, _, arm = kind.partition(" ")
+        if kind not in KINDS + ("both", "function") or (arm and kind not in KINDS):
+            failures.append(f"{args.exclusions}:{number}: kind must be line, branch, both or function,"
+                            " and only line or branch can name an arm")
         if matches[number] == 0:
             failures.append(f"{args.exclusions}:{number}: exclusion matches no point in {file}")
 
