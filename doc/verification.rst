@@ -15,7 +15,9 @@ Every test runs with assertions on, from random initial state, on a fixed seed l
 ingress, analysis bank, beamformer, snapshot unit, solver, canceller, power meter, synthesis bank
 and weight bank, so their assertions (one weight epoch per frame at the beamformer and
 canceller outputs among them) hold in every top-level test. ``make test`` runs them all
-and ends with a pass and fail count.
+and ends with a pass and fail count. It runs ``TEST_JOBS`` tests at a time (every core by
+default). The unit tests start while the two top-level testbenches build, and the adaptive
+tests, which run longest, start next.
 Tests that fail and are kept as known issues are listed in ``dv/known_issues.list`` and
 in the README. The RAM wrappers are checked on their own, as flops and as tiles of the
 macro simulation models, with random reads, writes and write masks (``make ram-check``,
@@ -228,7 +230,9 @@ as immediate assertions. Reset can be asserted in any cycle. Every proof is unbo
 k-induction at the depth given below, helped by invariants (the ``h_`` assertions) that tie
 the harness counters to the module's pointers and entries. A cover task per harness reaches a
 delivered tracked entry, a full buffer, a cancel or a second pass, so that the assertions are
-not vacuous. The target prints each task as it runs and a summary with its time, and it fails
+not vacuous. ``FORMAL_JOBS`` tasks run side by side (half the cores by default, because a
+prove task runs its base case and induction step at once). The target prints each task as
+it starts and ends and a summary with its time, and it fails
 on a failed, undecided or timed-out task (400 s each, set by ``FORMAL_TIMEOUT``) and on a
 missing tool.
 
@@ -331,7 +335,9 @@ test, the old and new text, the result of the last run and, for a waived row, th
 Run the table with ``make mutants``. For every row, ``scripts/mutants.py`` copies ``rtl/``
 to ``build/mutants/<id>/``, replaces the line, builds the named test against the copy and
 runs it. It also runs every named test once on an unmodified copy. ``MUTANT_JOBS`` rows
-run at a time (half the cores by default), each build with two threads, and the script
+run at a time (three quarters of the cores by default), each build with two threads. The
+rows start in order of their test's time in the last ``make test`` or ``make coverage`` run
+in the same build folder, longest first, to shorten the tail of the run. The script
 prints one line per row as it finishes and a summary at the end. The results are written
 back into the table.
 
@@ -501,6 +507,8 @@ Planned cases
   mutant m07.
 * A full-scale case in the synthesis bank test that drives an inverse FFT stage product to
   its clip limit, to catch mutant m32.
+* A gap run of more than 65,535 cycles on one lane, to reach the saturation of the
+  ingress gap-run counter, which is the one uncovered branch.
 
 Coverage
 --------
@@ -509,7 +517,7 @@ Coverage
 ``dv/top/tests.list``, with the same pass and fail rules and the same known issues) on
 builds instrumented with Verilator's ``--coverage-line`` and ``--coverage-user``, in the
 ``coverage`` folder of the build directory. Because it is a superset of ``make test``, CI
-can run it in place of ``make test``. Only the RTL is instrumented for lines and branches
+runs it in place of ``make test``. Only the RTL is instrumented for lines and branches
 (``dv/coverage/dln_cov.vlt``), while the cover properties of the checkers are kept. A test
 that fails and is not a known issue fails the target, and only passing tests contribute
 coverage data. The data of every test are merged with ``verilator_coverage``, and
@@ -524,11 +532,12 @@ reached it. In the annotated sources in ``coverage/annotate`` of the build direc
 line that carries a point no test reached starts with ``%`` or ``~``.
 
 You can exclude a point only through ``dv/coverage/exclusions.txt``, one rule a line with
-the file, the kind of point, a text on the point's source line (or the first line of a
-function) and the reason. A rule that no longer matches any point fails the report, so a
+the file, the kind of point (optionally followed by one arm, such as ``cond_else``), a text
+on the point's source line (or the first line of a function) and the reason. A rule that no longer matches any point fails the report, so a
 stale rule cannot hide new code. The list holds functions that are evaluated only at
 elaboration, defaults of state machines whose encodings are all named or never loaded,
-code that neither build instantiates, and ``if`` arms that end in ``return``. Verilator
+code that neither build instantiates, the deskew FIFO's level decrement (a pop without a
+push, which the lane never makes), and ``if`` arms that end in ``return``. Verilator
 5.052 never counts such an arm although the function runs. Note that it also gives no
 points to functions in packages (``dln_saturate`` and ``qrd_narrow`` among them), so their
 saturation arms are not measured.

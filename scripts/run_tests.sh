@@ -5,6 +5,12 @@ set -uo pipefail
 build=${BUILD:-build}
 jobs=${TEST_JOBS:-$(nproc)}
 logs="$build/logs"
+
+# Split the cores between the unit test builds that run side by side
+build_jobs=${JOBS:-$(nproc)}
+unit_jobs=$(( $(nproc) / jobs ))
+[ "$unit_jobs" -lt 2 ] && unit_jobs=2
+[ "$unit_jobs" -gt "$build_jobs" ] && unit_jobs=$build_jobs
 mkdir -p "$logs"
 
 known=$(grep -v '^\s*#' dv/known_issues.list 2>/dev/null | awk 'NF {print $1}')
@@ -20,9 +26,20 @@ run_one() {
   local data="$build/top-$cfg/$test/coverage.dat"
   [ "$kind" = unit ] && data="$build/unit-$cfg/coverage.dat"
   rm -f "$data" "$logs/${id//:/_}.dat"
+
+  # Wait for the testbench of a top-level test
+  if [ "$kind" = top ]; then
+    while [ ! -f "$logs/tb-$cfg.rc" ]; do
+      sleep 2
+    done
+  fi
+
   local start=$SECONDS
   if [ "$kind" = unit ]; then
-    make --no-print-directory "unit-$cfg" BUILD="$build" > "$log" 2>&1 || status=$?
+    make --no-print-directory "unit-$cfg" BUILD="$build" JOBS="$unit_jobs" > "$log" 2>&1 || status=$?
+  elif [ "$(cat "$logs/tb-$cfg.rc")" != 0 ]; then
+    echo "tb_top for the $cfg build did not build, see $logs/tb-$cfg.log" > "$log"
+    status=1
   else
     make --no-print-directory top CFG="$cfg" TEST="$test" SEED="$seed" BUILD="$build" > "$log" 2>&1 || status=$?
   fi
@@ -33,9 +50,10 @@ run_one() {
   fi
   echo "$((SECONDS - start))" > "$log.seconds"
   echo "$status" > "$log.rc"
+  echo "finished $id in $((SECONDS - start)) s"
 }
 export -f run_one
-export build logs
+export build logs unit_jobs
 
 # Collect unit tests and top-level tests
 ids=()
@@ -49,17 +67,41 @@ while read -r cfg test seed; do
   ids+=("top:$cfg:$test:${seed:-1}")
 done < <(cat dv/top/tests.list 2>/dev/null)
 
-# Build the top-level testbenches once per build
+# Build the top-level testbenches in the background
+rm -f "$logs"/tb-*.rc
 for cfg in $configs; do
   echo "building tb_top for the $cfg build"
-  if ! make --no-print-directory "tb-$cfg" BUILD="$build" > "$logs/tb-$cfg.log" 2>&1; then
-    echo "build of tb_top ($cfg) failed, see $logs/tb-$cfg.log"
-    tail -20 "$logs/tb-$cfg.log"
-  fi
+  (
+    start=$SECONDS
+    make --no-print-directory "tb-$cfg" BUILD="$build" JOBS="$build_jobs" > "$logs/tb-$cfg.log" 2>&1
+    status=$?
+    if [ "$status" -eq 0 ]; then
+      echo "built tb_top for the $cfg build in $((SECONDS - start)) s"
+    else
+      echo "build of tb_top ($cfg) failed after $((SECONDS - start)) s, see $logs/tb-$cfg.log"
+      tail -20 "$logs/tb-$cfg.log"
+    fi
+    echo "$((SECONDS - start))" > "$logs/tb-$cfg.seconds"
+    echo "$status" > "$logs/tb-$cfg.rc.new"
+    mv "$logs/tb-$cfg.rc.new" "$logs/tb-$cfg.rc"
+  ) &
+done
+
+# Order the runs: unit tests first, because they need no tb_top and fill the cores while it
+# builds, then the adaptive tests, which run longest, each build's tests in list order
+order=()
+for rank in unit top:large:adp_ top:small:adp_ top:large: top:; do
+  for id in "${ids[@]}"; do
+    case " ${order[*]} " in *" $id "*) continue ;; esac
+    case "$id" in "$rank"*) order+=("$id") ;; esac
+  done
 done
 
 echo "running ${#ids[@]} tests, $jobs at a time"
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"; echo "finished {}"' _ {}
+start_all=$SECONDS
+printf '%s\n' "${order[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+wait
+echo "suite ran in $((SECONDS - start_all)) s"
 
 # Summarize
 passed=0

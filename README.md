@@ -48,17 +48,19 @@ Both run one element sample per cycle at 460.8 MHz.
 ## Running
 
 ```
-make lint elab test formal mutants
+make lint elab coverage formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs the Yosys
-structural check, and `make test` runs every unit and top-level test and ends with a pass
-and fail count. `make formal` runs the SymbiYosys proofs of the deskew FIFO, skid buffer,
+`make lint` runs Verilator `-Wall` and slang on both builds, and `make elab` runs the Yosys
+structural check. `make coverage` is `make test` on instrumented builds followed by the
+coverage report. It runs every unit and top-level test with the same seeds, assertions and
+known issues, fails on any other failing test, and then fails below 90% of the RTL's lines
+or branches or on a cover point that is missed and not listed. `make test` runs the same
+suite without instrumentation for quick runs and ends with a pass and fail count. CI runs
+the command above. `make formal` runs the SymbiYosys proofs of the deskew FIFO, skid buffer,
 commit controller, AXI loader and issue schedule (all unbounded). `make mutants` runs the
 table of 30 deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a copy of
-`rtl/` against the test that must catch it. `make coverage` runs the same tests as
-`make test` on instrumented builds and fails below 90% of the RTL's lines or branches or
-on a cover point that is missed and not listed. `make proto` regenerates the prototype table,
+`rtl/` against the test that must catch it. `make proto` regenerates the prototype table,
 and `make synth` runs the RAM wrapper check (`make ram-check`) and the unit synthesis and
 timing. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
 Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
@@ -67,7 +69,8 @@ verification plan. The C register header is `sw/dln_regs.h`.
 
 ## Measured results
 
-Each figure is printed by the named test as a `MEASURE` line when `make test` runs it.
+Each figure is printed by the named test as a `MEASURE` line when `make test` runs it, and
+the coverage figures are printed by the report at the end of `make coverage`.
 
 | Figure | Target | Large build | Small build | Measured by |
 | --- | --- | --- | --- | --- |
@@ -86,6 +89,8 @@ Each figure is printed by the named test as a `MEASURE` line when `make test` ru
 | Dip before the first post after a calibration commit that changes every phase, and SINR after it, below the optimum | within 3 dB after 256 updates | dip 16.6 to 20.5 dB, then 0.7 to 0.9 dB (full band), 1.5 to 1.9 dB (in band) | dip 17.8 to 19.4 dB, then 0.2 to 0.4 dB | `make top TEST=adp_calrestart` |
 | Dip before the first post after an element mask with the auxiliary weights unchanged, and SINR after it, below the optimum for the masked array | within 3 dB after 256 updates | dip 17.0 to 21.9 dB, then 3.3 to 4.1 dB (in band), missed | dip 24.9 to 27.5 dB, then 4.8 to 5.0 dB (in band), missed | `make top TEST=adp_mask` |
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
+| RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 594 of 594 lines (100.0%), 484 of 485 branches (99.8%) | merged into the same figure | `make coverage` |
+| Cover points of the test plan hit | every one, or listed with a reason | 52 of 52, none listed | merged into the same figure | `make coverage` |
 
 Unit synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
 (`make synth`, large build, one channel of each repeated unit, no wire parasitics). The
@@ -137,9 +142,9 @@ an earlier run without that step.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- Not built yet: layout (`make pnr`) and the gate-level run. `make coverage` is not part of
-  CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
-  gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
-  point hit, and no complete run has been made since. Verilator gives package functions no
-  points, so their saturation arms are not measured. The analysis and synthesis unit tests
+- Not built yet: layout (`make pnr`) and the gate-level run. The analysis and synthesis unit tests
   run the large build only.
+- Coverage misses one reachable branch, the saturation of the ingress gap-run counter,
+  because no test holds a lane in gaps for more than 65,535 cycles. Verilator gives package
+  functions no points and never counts an `if` arm that ends in `return`, so the saturation
+  arms of those functions (in the solver's back-substitution among them) are not measured.
