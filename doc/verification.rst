@@ -596,3 +596,72 @@ test plan.
    * - Snapshot unit
      - ``c_skip``, ``c_restart``
      - Skipped snapshots, a beam restart
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The last complete run of ``make coverage`` passed with these figures, both builds merged.
+The two ``adp_mask`` tests failed as listed known issues and contribute no data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+   * - RTL lines
+     - 90% or more
+     - 594 of 594 (100.0%)
+   * - RTL branches
+     - 90% or more
+     - 484 of 485 (99.8%)
+   * - Points excluded by 12 rules
+     - every one with a reason
+     - 22
+   * - Cover points hit
+     - every one, or listed
+     - 52 of 52, none listed
+
+The one branch that no test reaches is the saturation of the ingress gap-run counter (the
+missing ``else`` of ``if (!gap_run_next[RUN_W])`` in ``dln_ingress_lane.sv``). It needs a
+gap run of more than 65,535 cycles on one lane. It is reachable, so it is left uncovered
+and not excluded.
+
+Continuous integration
+----------------------
+
+CI runs ``make lint elab coverage formal mutants``, so the test suite runs once, on the
+instrumented builds. The aim is half an hour on an 8-core machine. Each stage uses the
+cores as follows.
+
+* ``make coverage`` builds the two top-level testbenches in the background while the unit
+  tests build and run, and then starts the adaptive top-level tests, which run longest.
+* ``make formal`` runs its ten tasks side by side.
+* ``make mutants`` starts the rows whose test took longest in the coverage run first, on
+  three quarters of the cores.
+
+None of these runs has been timed on an idle machine. The figures below come from machines
+shared with other jobs (load average 15 to 27), and the expected times are the measured CPU
+time divided by eight cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Measured
+     - Expected on an idle 8-core machine
+   * - ``lint`` and ``elab``
+     - 3 min, with the package installation
+     - 3 min, one tool at a time
+   * - ``coverage``
+     - 55 min with 3 tests and 3 compile jobs at a time, 100 min of CPU time
+     - 13 to 16 min
+   * - ``formal``
+     - 166 s with 2 tasks at a time, 2 min of CPU time
+     - under 1 min
+   * - ``mutants``
+     - 13 min with 4 rows at a time, 81 min of CPU time
+     - 10 to 12 min
+   * - Total
+     - not run as a whole
+     - about 30 min

@@ -87,8 +87,8 @@ for cfg in $configs; do
   ) &
 done
 
-# Order the runs: unit tests first, because they need no tb_top and fill the cores while it
-# builds, then the adaptive tests, which run longest, each build's tests in list order
+# Start the unit tests first, because they need no tb_top and fill the cores while it builds,
+# and then the adaptive tests, which run longest
 order=()
 for rank in unit top:large:adp_ top:small:adp_ top:large: top:; do
   for id in "${ids[@]}"; do
