@@ -8,6 +8,9 @@ interference canceller and a synthesis filter bank, and leaves on its own AXI4-S
 port with a time tag on every sample. Firmware controls the block through an APB4 port and
 loads weight tables through an AXI4 port.
 
+This is release 1.0 of the block. Its `ID` register reads 0x444C4E10 (block code `DLN`,
+major version 1, minor version 0).
+
 ```
  N_ELEM x AXI4-S                                                          N_USER x AXI4-S
  ---------> ingress --> analysis --> beamformer --> canceller --> synthesis --------->
@@ -96,6 +99,10 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
 | RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 594 of 594 line points (100.0%), 484 of 485 branch points (99.8%) | merged into the same figure | `make coverage` |
 | Cover points of the test plan hit | every one, or listed with a reason | 52 of 52, none listed | merged into the same figure | `make coverage` |
+| Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.003 and +0.005 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
+| Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +125 ps (worst unit, sfb) | +222 ps (whole block) | `make synth` |
+| Formal proofs | every property proved | 10 of 10 tasks, all unbounded | sizes of the proofs | `make formal` |
+| One-line RTL mutants caught | each killed, proved equivalent, or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived, none survive | mutants run on the large build's tests and the unit tests | `make mutants` |
 
 Synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
 (`make synth`, no wire parasitics). Before timing, every input port is buffered and
