@@ -5,7 +5,6 @@ module dln_canc
 #(
     parameter  int unsigned N_USER = 4,
     parameter  int unsigned N_AUX  = 8,
-    localparam int unsigned N_BEAM = N_USER + N_AUX,
     localparam int unsigned USER_W = (N_USER > 1) ? $clog2(N_USER) : 1
 ) (
     input logic clk_i,
@@ -13,10 +12,6 @@ module dln_canc
 
     input dln_cpx_t [N_USER-1:0][N_LANE-1:0] comb_canc_main,
     input dln_cpx_t [N_AUX-1:0][N_LANE-1:0] comb_canc_aux,
-    // Saturation is screened by the snapshot path, not here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [N_BEAM-1:0][N_LANE-1:0] comb_canc_sat,
-    /* verilator lint_on UNUSEDSIGNAL */
     input dln_side_t comb_canc_side,
     input logic [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch,
 
@@ -48,8 +43,7 @@ module dln_canc
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned RAM_W = $bits(aux_weight_t);
 
-  // Pipeline: p0 input and bank update, p1 weight read, p2 masked weights,
-  // p3 to SUM_STAGE multiply and tree, then subtraction and saturation
+  // Tree widths and stages
   localparam int unsigned LEVELS = (N_AUX > 1) ? $clog2(N_AUX) : 0;
   localparam int unsigned SUM_W = WEIGHT_W + SAMPLE_W + 1 + LEVELS;
   localparam int unsigned MAIN_W = SAMPLE_W + CANC_FRAC;

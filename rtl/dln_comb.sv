@@ -36,8 +36,7 @@ module dln_comb
   localparam int unsigned AUX_SET = N_USER;
   localparam int unsigned N_TARGET = N_USER + 1;
 
-  // Pipeline: p0 input and bank select, p1 weight read, p2 weight capture,
-  // p3 to SUM_STAGE multiply and tree, then rounding and saturation
+  // Tree widths and stages
   localparam int unsigned LEVELS = (N_ELEM > 1) ? $clog2(N_ELEM) : 0;
   localparam int unsigned SUM_W = WEIGHT_W + SAMPLE_W + 1 + LEVELS;
   localparam int unsigned ROUND_W = SUM_W - WEIGHT_FRAC;

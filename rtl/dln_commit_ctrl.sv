@@ -27,13 +27,13 @@ module dln_commit_ctrl
     input logic          [N_TGT-1:0] target_commit_applied,
     input logic          [N_TGT-1:0] loader_commit_open,
 
-    output logic        [ N_TGT-1:0]              commit_pending,
-    output logic        [ N_TGT-1:0]              commit_accept,
-    output dln_pend_t   [ N_TGT-1:0]              commit_pend,
-    output logic        [ N_TGT-1:0][EPOCH_W-1:0] commit_epoch,
-    output logic        [N_ELEM-1:0]              commit_mask_next,
-    output logic        [ N_AUX-1:0]              commit_aux_changed,
-    output dln_change_t                           commit_change
+    output logic        [ N_TGT-1:0]              commit_loader_pending,
+    output logic        [ N_TGT-1:0]              commit_loader_accept,
+    output dln_pend_t   [ N_TGT-1:0]              commit_target_pend,
+    output logic        [ N_TGT-1:0][EPOCH_W-1:0] commit_regfile_epoch,
+    output logic        [N_ELEM-1:0]              commit_ingress_mask_next,
+    output logic        [ N_AUX-1:0]              commit_comb_aux_changed,
+    output dln_change_t                           commit_snap_change
 );
 
   localparam int unsigned N_ENTRY = N_TGT;
@@ -123,18 +123,18 @@ module dln_commit_ctrl
   // Collect pending targets and each waiting target's view of its entry. A
   // target stays pending until its whole entry retires.
   always_comb begin
-    commit_pending = '0;
+    commit_loader_pending = '0;
     commit_waiting = '0;
-    commit_pend    = '0;
+    commit_target_pend    = '0;
     for (int unsigned i = 0; i < N_ENTRY; i++) begin
-      commit_pending = commit_pending | entry_q[i].targets;
+      commit_loader_pending = commit_loader_pending | entry_q[i].targets;
       commit_waiting = commit_waiting | entry_q[i].waiting;
       for (int unsigned t = 0; t < N_TGT; t++) begin
         if (entry_q[i].waiting[t]) begin
-          commit_pend[t].valid   = 1'b1;
-          commit_pend[t].gen     = commit_pend[t].gen | entry_q[i].gen;
-          commit_pend[t].time_at = commit_pend[t].time_at | entry_q[i].time_at;
-          commit_pend[t].epoch   = commit_pend[t].epoch | entry_q[i].epoch;
+          commit_target_pend[t].valid   = 1'b1;
+          commit_target_pend[t].gen     = commit_target_pend[t].gen | entry_q[i].gen;
+          commit_target_pend[t].time_at = commit_target_pend[t].time_at | entry_q[i].time_at;
+          commit_target_pend[t].epoch   = commit_target_pend[t].epoch | entry_q[i].epoch;
         end
       end
     end
@@ -150,7 +150,7 @@ module dln_commit_ctrl
       commit_regfile_code = CODE_UNALIGNED;
     end else if (late) begin
       commit_regfile_code = CODE_LATE;
-    end else if ((regfile_commit_targets & commit_pending) != '0) begin
+    end else if ((regfile_commit_targets & commit_loader_pending) != '0) begin
       commit_regfile_code = CODE_PENDING;
     end else if ((regfile_commit_targets & loader_commit_open) != '0) begin
       commit_regfile_code = CODE_AXI_OPEN;
@@ -159,8 +159,8 @@ module dln_commit_ctrl
     end
   end
 
-  assign accept        = regfile_commit_req && (commit_regfile_code == CODE_OK);
-  assign commit_accept = accept ? regfile_commit_targets : '0;
+  assign accept               = regfile_commit_req && (commit_regfile_code == CODE_OK);
+  assign commit_loader_accept = accept ? regfile_commit_targets : '0;
 
   // Pick the lowest free entry. An accepted request names only idle
   // targets, so fewer than N_ENTRY entries are live and one is free.
@@ -238,7 +238,7 @@ module dln_commit_ctrl
     end else begin
       for (int unsigned t = 0; t < N_TGT; t++) begin
         if (target_commit_applied[t] && commit_waiting[t]) begin
-          epoch_q[t] <= commit_pend[t].epoch;
+          epoch_q[t] <= commit_target_pend[t].epoch;
         end
       end
     end
@@ -273,18 +273,18 @@ module dln_commit_ctrl
     end else begin
       change_q.valid <= change_cal || change_mask;
       if (change_cal) begin
-        change_q.gen     <= commit_pend[TGT_CAL].gen;
-        change_q.time_at <= commit_pend[TGT_CAL].time_at;
+        change_q.gen     <= commit_target_pend[TGT_CAL].gen;
+        change_q.time_at <= commit_target_pend[TGT_CAL].time_at;
       end else if (change_mask) begin
-        change_q.gen     <= commit_pend[TGT_MASK].gen;
-        change_q.time_at <= commit_pend[TGT_MASK].time_at;
+        change_q.gen     <= commit_target_pend[TGT_MASK].gen;
+        change_q.time_at <= commit_target_pend[TGT_MASK].time_at;
       end
     end
   end
 
-  assign commit_epoch       = epoch_q;
-  assign commit_mask_next   = mask_next_q;
-  assign commit_aux_changed = aux_changed;
-  assign commit_change      = change_q;
+  assign commit_regfile_epoch     = epoch_q;
+  assign commit_ingress_mask_next = mask_next_q;
+  assign commit_comb_aux_changed  = aux_changed;
+  assign commit_snap_change       = change_q;
 
 endmodule

@@ -15,14 +15,14 @@ module dln_ingress
     input  logic [N_ELEM-1:0][ELEM_DATA_W-1:0] s_axis_elem_tdata,
     input  logic [N_ELEM-1:0]                  s_axis_elem_tuser,
 
-    input logic      [TIME_W-1:0]             wbank_ingress_sync_time,
-    input logic      [N_ELEM-1:0]             wbank_ingress_lane_en,
-    input logic      [      15:0]             wbank_ingress_link_drop_cycles,
-    input logic      [      15:0]             wbank_ingress_mark_period,
-    input dln_wgt_t  [       1:0][N_ELEM-1:0] wbank_ingress_cal,
-    input dln_pend_t                          wbank_ingress_pend_cal,
-    input dln_pend_t                          wbank_ingress_pend_mask,
-    input logic      [N_ELEM-1:0]             wbank_ingress_mask_next,
+    input logic      [       TIME_W-1:0]             wbank_ingress_sync_time,
+    input logic      [       N_ELEM-1:0]             wbank_ingress_lane_en,
+    input logic      [  LINK_DROP_W-1:0]             wbank_ingress_link_drop_cycles,
+    input logic      [MARK_PERIOD_W-1:0]             wbank_ingress_mark_period,
+    input dln_wgt_t  [              1:0][N_ELEM-1:0] wbank_ingress_cal,
+    input dln_pend_t                                 wbank_ingress_pend_cal,
+    input dln_pend_t                                 wbank_ingress_pend_mask,
+    input logic      [       N_ELEM-1:0]             wbank_ingress_mask_next,
 
     output dln_cpx_t      [N_ELEM-1:0] ingress_afb_data,
     output dln_side_t                  ingress_afb_side,
@@ -54,64 +54,64 @@ module dln_ingress
     ALIGN_RUN
   } align_state_e;
 
-  align_state_e                    state_q;
-  align_state_e                    state_d;
-  logic                            sync_take;
-  logic                            restart;
-  logic                            flush;
-  logic                            search;
-  logic                            read;
-  logic                            live;
-  logic                            emit;
-  logic                            frame_open;
-  logic                            all_marked;
-  logic                            release_d;
-  logic                            release_q;
-  logic         [      N_ELEM-1:0] lane_en_q;
-  logic         [            15:0] mark_smear_1;
-  logic         [            15:0] mark_smear_2;
-  logic         [            15:0] mark_smear_3;
-  logic         [            15:0] mark_smear;
-  logic         [MARK_PHASE_W-1:0] mark_mask_d;
-  logic         [MARK_PHASE_W-1:0] mark_mask_q;
-  logic                            mark_on_q;
-  logic                            mark_check;
+  align_state_e                     state_q;
+  align_state_e                     state_d;
+  logic                             sync_take;
+  logic                             restart;
+  logic                             flush;
+  logic                             search;
+  logic                             read;
+  logic                             live;
+  logic                             emit;
+  logic                             frame_open;
+  logic                             all_marked;
+  logic                             release_d;
+  logic                             release_q;
+  logic         [       N_ELEM-1:0] lane_en_q;
+  logic         [MARK_PERIOD_W-1:0] mark_smear_1;
+  logic         [MARK_PERIOD_W-1:0] mark_smear_2;
+  logic         [MARK_PERIOD_W-1:0] mark_smear_3;
+  logic         [MARK_PERIOD_W-1:0] mark_smear;
+  logic         [ MARK_PHASE_W-1:0] mark_mask_d;
+  logic         [ MARK_PHASE_W-1:0] mark_mask_q;
+  logic                             mark_on_q;
+  logic                             mark_check;
 
-  logic         [      N_ELEM-1:0] lane_marked;
-  logic         [      N_ELEM-1:0] lane_overrun;
-  dln_cpx_t     [      N_ELEM-1:0] lane_sample_p0;
-  logic         [      N_ELEM-1:0] lane_sample_ok_p0;
-  logic         [      N_ELEM-1:0] lane_gap_p0;
-  logic         [      N_ELEM-1:0] lane_link_drop_p0;
-  logic         [      N_ELEM-1:0] lane_underrun;
-  logic         [      N_ELEM-1:0] lane_slip_overrun;
-  logic         [      N_ELEM-1:0] lane_missed_mark;
+  logic         [       N_ELEM-1:0] lane_marked;
+  logic         [       N_ELEM-1:0] lane_overrun;
+  dln_cpx_t     [       N_ELEM-1:0] lane_sample_p0;
+  logic         [       N_ELEM-1:0] lane_sample_ok_p0;
+  logic         [       N_ELEM-1:0] lane_gap_p0;
+  logic         [       N_ELEM-1:0] lane_link_drop_p0;
+  logic         [       N_ELEM-1:0] lane_underrun;
+  logic         [       N_ELEM-1:0] lane_slip_overrun;
+  logic         [       N_ELEM-1:0] lane_missed_mark;
 
-  logic         [      SLOT_W-1:0] slot_q;
-  logic         [      TIME_W-1:0] tag_q;
-  logic         [       GEN_W-1:0] gen_q;
-  logic         [      TIME_W/2:0] tag_step_low_q;
-  logic         [    TIME_W/2-1:0] tag_step_high_q;
-  logic                            frame_valid_q;
-  logic                            started_q;
-  logic         [      TIME_W-1:0] now_p0;
-  dln_side_t                       side_p0;
-  dln_side_t                       side_p1;
-  dln_side_t                       side_p2;
-  dln_side_t                       side_p3;
-  dln_side_t                       side_p4;
+  logic         [       SLOT_W-1:0] slot_q;
+  logic         [       TIME_W-1:0] tag_q;
+  logic         [        GEN_W-1:0] gen_q;
+  logic         [       TIME_W/2:0] tag_step_low_q;
+  logic         [     TIME_W/2-1:0] tag_step_high_q;
+  logic                             frame_valid_q;
+  logic                             started_q;
+  logic         [       TIME_W-1:0] now_p0;
+  dln_side_t                        side_p0;
+  dln_side_t                        side_p1;
+  dln_side_t                        side_p2;
+  dln_side_t                        side_p3;
+  dln_side_t                        side_p4;
 
-  logic                            cal_hit;
-  logic                            mask_hit;
-  logic                            cal_sel_q;
-  logic                            cal_applied_q;
-  logic                            mask_applied_q;
-  logic         [      N_ELEM-1:0] mask_active_q;
-  logic                            bank_p0;
-  logic                            bank_p1;
-  logic         [      N_ELEM-1:0] mask_p0;
-  logic         [      N_ELEM-1:0] zero_p0;
-  logic                            unused_inputs;
+  logic                             cal_hit;
+  logic                             mask_hit;
+  logic                             cal_sel_q;
+  logic                             cal_applied_q;
+  logic                             mask_applied_q;
+  logic         [       N_ELEM-1:0] mask_active_q;
+  logic                             bank_p0;
+  logic                             bank_p1;
+  logic         [       N_ELEM-1:0] mask_p0;
+  logic         [       N_ELEM-1:0] zero_p0;
+  logic                             unused_inputs;
 
   // Decode the alignment state
   assign sync_take  = sync_i & init_done_i;

@@ -22,7 +22,7 @@ module dln_ingress_lane
     input logic                    align_lane_emit,
     input logic                    align_lane_check,
     input logic [MARK_PHASE_W-1:0] align_lane_mark_mask,
-    input logic [            15:0] wbank_lane_link_drop_cycles,
+    input logic [ LINK_DROP_W-1:0] wbank_lane_link_drop_cycles,
 
     output logic     lane_align_marked,
     output logic     lane_align_overrun,

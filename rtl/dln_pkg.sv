@@ -33,6 +33,10 @@ package dln_pkg;
   // Commit rules
   localparam int unsigned COMMIT_MIN_LEAD = 64;
 
+  // Lane control words
+  localparam int unsigned LINK_DROP_W = 16;
+  localparam int unsigned MARK_PERIOD_W = 16;
+
   // Port widths
   localparam int unsigned ELEM_DATA_W = 2 * SAMPLE_W;
   localparam int unsigned APB_ADDR_W = 12;

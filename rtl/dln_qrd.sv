@@ -15,8 +15,8 @@ module dln_qrd
     input dln_qrd_issue_t snap_qrd_issue,
 
     // Adaptation control
-    input logic [    N_USER-1:0]                   wbank_qrd_reset,
-    input logic [    N_USER-1:0]                   wbank_qrd_keep,
+    input logic [    N_USER-1:0]                   top_qrd_reset,
+    input logic [    N_USER-1:0]                   top_qrd_keep,
     input logic [    N_USER-1:0][QRD_LAMBDA_W-1:0] wbank_qrd_lambda_shift,
     input logic [    N_USER-1:0][       N_AUX-1:0] wbank_qrd_aux_sel,
     input logic [QRD_DIAG_W-1:0]                   wbank_qrd_delta,
@@ -167,7 +167,6 @@ module dln_qrd
   logic         [                 N_USER-1:0]            flip_wait_q;
   logic         [                 N_USER-1:0][N_SUB-1:0] mask_q;
   logic         [                 N_USER-1:0]            held_event;
-  logic         [                 N_USER-1:0]            skip_event;
   logic         [                 N_USER-1:0]            fault_event;
   logic         [                 N_USER-1:0]            post_event;
 
@@ -244,7 +243,7 @@ module dln_qrd
       if (done && done_beam == USER_W'(u) && done_subband == SUB_W'(N_SUB - 1)) begin
         active_d[u] = 1'b0;
       end
-      if (wbank_qrd_reset[u]) begin
+      if (top_qrd_reset[u]) begin
         active_d[u] = 1'b0;
       end
     end
@@ -270,7 +269,7 @@ module dln_qrd
     problem_fault_d = problem_fault_d | (N_PROB'(wb_fault) << wb_ctrl.problem);
     fault_d         = fault_q | (N_USER'(wb_fault) << wb_beam);
     for (int unsigned u = 0; u < N_USER; u++) begin
-      if (wbank_qrd_reset[u]) begin
+      if (top_qrd_reset[u]) begin
         pending_d[u*N_SUB+:N_SUB] = '1;
         fault_d[u]                = 1'b0;
       end
@@ -298,7 +297,7 @@ module dln_qrd
       problem_fault_q <= problem_fault_d;
       fault_q         <= fault_d;
       for (int unsigned u = 0; u < N_USER; u++) begin
-        if (wbank_qrd_reset[u]) begin
+        if (top_qrd_reset[u]) begin
           aux_sel_q[u] <= wbank_qrd_aux_sel[u];
         end
       end
@@ -512,7 +511,7 @@ module dln_qrd
   );
 
   // Write solved weights, collect the valid mask and post at the end of the window
-  assign done_valid = done && active_q[done_beam] && !wbank_qrd_reset[done_beam];
+  assign done_valid = done && active_q[done_beam] && !top_qrd_reset[done_beam];
   assign done_hold  = done_held || few_updates_q[done_subband[CAP_W-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -559,7 +558,7 @@ module dln_qrd
       qrd_canc_post_mask <= '0;
       flip_wait_q        <= '0;
     end else begin
-      qrd_canc_post_en <= post_req_q && !wbank_qrd_reset[post_beam_q] && !fault_q[post_beam_q];
+      qrd_canc_post_en <= post_req_q && !top_qrd_reset[post_beam_q] && !fault_q[post_beam_q];
       if (post_req_q) begin
         qrd_canc_post_beam <= post_beam_q;
         qrd_canc_post_mask <= mask_q[post_beam_q];
@@ -579,7 +578,7 @@ module dln_qrd
     if (!rst_ni) begin
       qrd_canc_zero <= '0;
     end else begin
-      qrd_canc_zero <= wbank_qrd_reset & ~wbank_qrd_keep;
+      qrd_canc_zero <= top_qrd_reset & ~top_qrd_keep;
     end
   end
 
@@ -589,7 +588,7 @@ module dln_qrd
       waiting_q <= '0;
     end else begin
       for (int unsigned u = 0; u < N_USER; u++) begin
-        if (wbank_qrd_reset[u]) begin
+        if (top_qrd_reset[u]) begin
           waiting_q[u] <= 1'b1;
         end else if (post_event[u]) begin
           waiting_q[u] <= 1'b0;
@@ -601,7 +600,6 @@ module dln_qrd
   // Status and events
   always_comb begin
     for (int unsigned u = 0; u < N_USER; u++) begin
-      skip_event[u]  = pass0_p0 && skip_p0 && beam_p0 == USER_W'(u);
       fault_event[u] = wb_fault && wb_beam == USER_W'(u) && !problem_fault_q[wb_ctrl.problem];
       post_event[u]  = qrd_canc_post_en && qrd_canc_post_beam == USER_W'(u);
     end
@@ -615,7 +613,6 @@ module dln_qrd
         qrd_wbank_stat[u].waiting     <= waiting_q[u];
         qrd_wbank_stat[u].fault       <= fault_q[u];
         qrd_wbank_stat[u].fault_event <= fault_event[u];
-        qrd_wbank_stat[u].skip_event  <= skip_event[u];
         qrd_wbank_stat[u].held_event  <= held_event[u];
         qrd_wbank_stat[u].post_event  <= post_event[u];
       end

@@ -47,8 +47,8 @@ module dln_qrd_bsub
   localparam int unsigned STEP_CNT_W = $clog2(ROW_STEPS);
   localparam int unsigned PROD_W = QRD_R_W + QRD_SOL_W;
   localparam int unsigned TERM_W = PROD_W - (QRD_SOL_FRAC - QRD_C_GUARD);
-  localparam int unsigned ACC_W = 37;
-  localparam int unsigned CLAMP_W = 32;
+  localparam int unsigned ACC_W = TERM_W + 1 + $clog2(N_AUX);
+  localparam int unsigned CLAMP_W = 2 * QRD_SPLIT_W;
   localparam int unsigned SCALED_W = CLAMP_W + QRD_RECIP_W + 1;
 
   typedef struct packed {
@@ -290,16 +290,16 @@ module dln_qrd_bsub
     r_part = {mac_r_im_p0, mac_r_re_p0, mac_r_im_p0, mac_r_re_p0};
     w_part = {mac_w_p0.re, mac_w_p0.im, mac_w_p0.im, mac_w_p0.re};
     for (int unsigned i = 0; i < 4; i++) begin
-      part_hi_p1[i] <= PROD_W'($signed(r_part[i][QRD_R_W-1:16]) * $signed(w_part[i]));
-      part_lo_p1[i] <= PROD_W'($signed({1'b0, r_part[i][15:0]}) * $signed(w_part[i]));
+      part_hi_p1[i] <= PROD_W'($signed(r_part[i][QRD_R_W-1:QRD_SPLIT_W]) * $signed(w_part[i]));
+      part_lo_p1[i] <= PROD_W'($signed({1'b0, r_part[i][QRD_SPLIT_W-1:0]}) * $signed(w_part[i]));
     end
   end
 
   // Join the halves and drop to a quarter of the R LSB
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < 4; i++) begin
-      prod_p2[i] <=
-          TERM_W'(($signed(part_hi_p1[i]) <<< 16) + $signed(part_lo_p1[i]) >>> (PROD_W - TERM_W));
+      prod_p2[i] <= TERM_W'(($signed(part_hi_p1[i]) <<< QRD_SPLIT_W) + $signed(part_lo_p1[i]) >>>
+                            (PROD_W - TERM_W));
     end
   end
 

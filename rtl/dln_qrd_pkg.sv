@@ -32,6 +32,7 @@ package dln_qrd_pkg;
   localparam int unsigned QRD_SOL_FRAC = 14;
   localparam int unsigned QRD_RECIP_W = 16;
   localparam int unsigned QRD_EXP_W = 5;
+  localparam int unsigned QRD_SPLIT_W = 16;
 
   // Pipeline latencies
   localparam int unsigned QRD_CMUL_LAT = 4;
@@ -63,7 +64,6 @@ package dln_qrd_pkg;
     logic waiting;
     logic fault;
     logic fault_event;
-    logic skip_event;
     logic held_event;
     logic post_event;
   } dln_qrd_stat_t;

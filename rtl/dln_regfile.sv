@@ -53,12 +53,12 @@ module dln_regfile
     input  logic      [  N_TGT-1:0]              loader_regfile_open,
     input  logic                                 loader_regfile_error,
 
-    output logic [TIME_W-1:0]            wbank_ingress_sync_time,
-    output logic [N_ELEM-1:0]            wbank_ingress_lane_en,
-    output logic [      15:0]            wbank_ingress_link_drop_cycles,
-    output logic [      15:0]            wbank_ingress_mark_period,
-    output logic [N_USER-1:0][N_AUX-1:0] wbank_canc_aux_sel,
-    output logic [N_USER-1:0]            wbank_canc_bypass,
+    output logic [       TIME_W-1:0]            wbank_ingress_sync_time,
+    output logic [       N_ELEM-1:0]            wbank_ingress_lane_en,
+    output logic [  LINK_DROP_W-1:0]            wbank_ingress_link_drop_cycles,
+    output logic [MARK_PERIOD_W-1:0]            wbank_ingress_mark_period,
+    output logic [       N_USER-1:0][N_AUX-1:0] wbank_canc_aux_sel,
+    output logic [       N_USER-1:0]            wbank_canc_bypass,
 
     output logic [    N_USER-1:0][ADAPT_SHIFT_W-1:0] wbank_snap_input_shift,
     output logic [    N_USER-1:0][        N_AUX-1:0] wbank_snap_aux_sel,
@@ -80,7 +80,15 @@ module dln_regfile
   localparam int unsigned TGT_AUX = N_USER;
   localparam int unsigned TGT_CAL = N_USER + 1;
   localparam int unsigned TGT_MASK = N_USER + 2;
-  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned WORD_LSB = REG_WORD_LSB;
+  localparam int unsigned ADAPT_BASE_LSB = WORD_LSB + ADAPT_INDEX_W;
+  localparam int unsigned COMB_SAT_BASE_LSB = WORD_LSB + COMB_SAT_INDEX_W;
+  localparam int unsigned USER_BASE_LSB = WORD_LSB + USER_INDEX_W;
+  localparam int unsigned LANE_INDEX_LSB = WORD_LSB + LANE_STAT_INDEX_W;
+  localparam int unsigned LANE_BASE_LSB = LANE_INDEX_LSB + LANE_INDEX_W;
+  localparam int unsigned MISSED_BASE_LSB = WORD_LSB + MISSED_INDEX_W;
+  localparam int unsigned POWER_INDEX_LSB = POWER_CANC_BIT + 1;
+  localparam int unsigned POWER_BASE_LSB = POWER_INDEX_LSB + POWER_INDEX_W;
   localparam int unsigned HALF_W = TIME_W / 2;
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {8'(N_SUB), 8'(N_AUX), 8'(N_USER), 8'(N_ELEM)};
 
@@ -112,12 +120,6 @@ module dln_regfile
   logic                                                        posts_hit;
   logic                                                        lane_hit;
   logic                                                        missed_hit;
-  logic      [           4:0]                                  adapt_index;
-  logic      [           3:0]                                  comb_sat_index;
-  logic      [           1:0]                                  user_index;
-  logic      [           4:0]                                  lane_index;
-  logic      [           1:0]                                  stat_index;
-  logic      [           4:0]                                  missed_index;
   logic                                                        mapped;
   logic      [APB_DATA_W-1:0]                                  read_data;
   logic                                                        write_error;
@@ -125,8 +127,6 @@ module dln_regfile
   // Registers
   logic      [    N_ELEM-1:0]                                  lane_en_q;
   logic      [    TIME_W-1:0]                                  sync_time_q;
-  logic      [          15:0]                                  link_drop_q;
-  logic      [          15:0]                                  mark_period_q;
   logic      [    HALF_W-1:0]                                  time_hi_q;
   logic      [    TIME_W-1:0]                                  commit_time_q;
   logic      [APB_DATA_W-1:0]                                  commit_word_q;
@@ -154,9 +154,6 @@ module dln_regfile
   logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 faults_count;
   logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 held_count;
   logic      [    N_USER-1:0][ APB_DATA_W-1:0]                 posts_count;
-
-  // Skipped snapshots are counted from the snapshot unit's own pulse
-  logic                                                        unused_skip_event;
 
   // Map between register target bits and the internal target vector
   function automatic logic [N_TGT-1:0] targets_of(input logic [APB_DATA_W-1:0] word);
@@ -197,43 +194,69 @@ module dln_regfile
   assign rd = done && !s_apb_pwrite;
 
   // Power meter registers
-  logic                      power_hit;
-  logic [               1:0] power_index;
-  logic [POWER_FRAMES_W-1:0] power_frames_q;
+  logic                         power_hit;
+  logic [    POWER_INDEX_W-1:0] power_index;
+  logic [   POWER_FRAMES_W-1:0] power_frames_q;
+
+  // Lane control registers
+  logic [      LINK_DROP_W-1:0] link_drop_q;
+  logic [    MARK_PERIOD_W-1:0] mark_period_q;
+
+  // Array indices and bases
+  logic [    ADAPT_INDEX_W-1:0] adapt_index;
+  logic [ COMB_SAT_INDEX_W-1:0] comb_sat_index;
+  logic [     USER_INDEX_W-1:0] user_index;
+  logic [     LANE_INDEX_W-1:0] lane_index;
+  logic [LANE_STAT_INDEX_W-1:0] stat_index;
+  logic [   MISSED_INDEX_W-1:0] missed_index;
+  logic [       APB_ADDR_W-1:0] adapt_base;
+  logic [       APB_ADDR_W-1:0] comb_sat_base;
+  logic [       APB_ADDR_W-1:0] user_base;
+  logic [       APB_ADDR_W-1:0] lane_base;
+  logic [       APB_ADDR_W-1:0] missed_base;
+  logic [       APB_ADDR_W-1:0] power_base;
 
   // Decode register arrays
   assign word_ok = (s_apb_paddr[WORD_LSB-1:0] == '0);
-  assign adapt_index = s_apb_paddr[6:2];
-  assign comb_sat_index = s_apb_paddr[5:2];
-  assign user_index = s_apb_paddr[3:2];
-  assign lane_index = s_apb_paddr[8:4];
-  assign stat_index = s_apb_paddr[3:2];
-  assign missed_index = s_apb_paddr[6:2];
-  assign power_index = s_apb_paddr[4:3];
+  assign adapt_index = s_apb_paddr[ADAPT_BASE_LSB-1:WORD_LSB];
+  assign comb_sat_index = s_apb_paddr[COMB_SAT_BASE_LSB-1:WORD_LSB];
+  assign user_index = s_apb_paddr[USER_BASE_LSB-1:WORD_LSB];
+  assign lane_index = s_apb_paddr[LANE_BASE_LSB-1:LANE_INDEX_LSB];
+  assign stat_index = s_apb_paddr[LANE_INDEX_LSB-1:WORD_LSB];
+  assign missed_index = s_apb_paddr[MISSED_BASE_LSB-1:WORD_LSB];
+  assign power_index = s_apb_paddr[POWER_BASE_LSB-1:POWER_INDEX_LSB];
 
-  assign adapt_hit    = word_ok && (s_apb_paddr[11:7] == REG_ADAPT_CTRL[11:7]) &&
-                        (32'(adapt_index) < N_USER);
-  assign comb_sat_hit = word_ok && (s_apb_paddr[11:6] == REG_COMB_SAT[11:6]) &&
+  assign adapt_base = s_apb_paddr >> ADAPT_BASE_LSB;
+  assign comb_sat_base = s_apb_paddr >> COMB_SAT_BASE_LSB;
+  assign user_base = s_apb_paddr >> USER_BASE_LSB;
+  assign lane_base = s_apb_paddr >> LANE_BASE_LSB;
+  assign missed_base = s_apb_paddr >> MISSED_BASE_LSB;
+  assign power_base = s_apb_paddr >> POWER_BASE_LSB;
+
+  assign adapt_hit = word_ok && (adapt_base == (REG_ADAPT_CTRL >> ADAPT_BASE_LSB)) &&
+                     (32'(adapt_index) < N_USER);
+  assign comb_sat_hit = word_ok && (comb_sat_base == (REG_COMB_SAT >> COMB_SAT_BASE_LSB)) &&
                         (32'(comb_sat_index) < N_BEAM);
-  assign canc_sat_hit = word_ok && (s_apb_paddr[11:4] == REG_CANC_SAT[11:4]) &&
+  assign canc_sat_hit = word_ok && (user_base == (REG_CANC_SAT >> USER_BASE_LSB)) &&
                         (32'(user_index) < N_USER);
-  assign out_drop_hit = word_ok && (s_apb_paddr[11:4] == REG_OUT_DROP[11:4]) &&
+  assign out_drop_hit = word_ok && (user_base == (REG_OUT_DROP >> USER_BASE_LSB)) &&
                         (32'(user_index) < N_USER);
-  assign solver_status_hit = word_ok && (s_apb_paddr[11:4] == REG_SOLVER_STATUS[11:4]) &&
+  assign solver_status_hit = word_ok && (user_base == (REG_SOLVER_STATUS >> USER_BASE_LSB)) &&
                              (32'(user_index) < N_USER);
-  assign skips_hit = word_ok && (s_apb_paddr[11:4] == REG_SKIPS[11:4]) &&
+  assign skips_hit = word_ok && (user_base == (REG_SKIPS >> USER_BASE_LSB)) &&
                      (32'(user_index) < N_USER);
-  assign faults_hit = word_ok && (s_apb_paddr[11:4] == REG_FAULTS[11:4]) &&
+  assign faults_hit = word_ok && (user_base == (REG_FAULTS >> USER_BASE_LSB)) &&
                       (32'(user_index) < N_USER);
-  assign held_hit = word_ok && (s_apb_paddr[11:4] == REG_HELD[11:4]) && (32'(user_index) < N_USER);
-  assign posts_hit = word_ok && (s_apb_paddr[11:4] == REG_POSTS[11:4]) &&
+  assign held_hit = word_ok && (user_base == (REG_HELD >> USER_BASE_LSB)) &&
+                    (32'(user_index) < N_USER);
+  assign posts_hit = word_ok && (user_base == (REG_POSTS >> USER_BASE_LSB)) &&
                      (32'(user_index) < N_USER);
-  assign lane_hit     = word_ok && (s_apb_paddr[11:9] == REG_LANE_STATS[11:9]) &&
-                        (32'(lane_index) < N_ELEM);
-  assign missed_hit = word_ok && (s_apb_paddr[11:7] == REG_MISSED_MARKS[11:7]) &&
+  assign lane_hit = word_ok && (lane_base == (REG_LANE_STATS >> LANE_BASE_LSB)) &&
+                    (32'(lane_index) < N_ELEM);
+  assign missed_hit = word_ok && (missed_base == (REG_MISSED_MARKS >> MISSED_BASE_LSB)) &&
                       (32'(missed_index) < N_ELEM);
-  assign power_hit    = word_ok && (s_apb_paddr[11:5] == REG_POWER[11:5]) &&
-                        (32'(power_index) < N_USER);
+  assign power_hit = word_ok && (power_base == (REG_POWER >> POWER_BASE_LSB)) &&
+                     (32'(power_index) < N_USER);
 
   // Read mux
   always_comb begin
@@ -365,8 +388,8 @@ module dln_regfile
         REG_LANE_EN: lane_en_q <= s_apb_pwdata[N_ELEM-1:0];
         REG_SYNC_TIME_LO: sync_time_q[HALF_W-1:0] <= {s_apb_pwdata[HALF_W-1:SLOT_W], SLOT_W'(0)};
         REG_SYNC_TIME_HI: sync_time_q[TIME_W-1:HALF_W] <= s_apb_pwdata;
-        REG_LINK_DROP_CYCLES: link_drop_q <= s_apb_pwdata[15:0];
-        REG_LANE_MARK_PERIOD: mark_period_q <= s_apb_pwdata[15:0];
+        REG_LINK_DROP_CYCLES: link_drop_q <= s_apb_pwdata[LINK_DROP_W-1:0];
+        REG_LANE_MARK_PERIOD: mark_period_q <= s_apb_pwdata[MARK_PERIOD_W-1:0];
         REG_COMMIT_TIME_LO: commit_time_q[HALF_W-1:0] <= s_apb_pwdata;
         REG_COMMIT_TIME_HI: commit_time_q[TIME_W-1:HALF_W] <= s_apb_pwdata;
         REG_COMMIT: commit_word_q <= s_apb_pwdata;
@@ -583,14 +606,6 @@ module dln_regfile
         .clear_i(rd && posts_hit && (32'(user_index) == u)),
         .count_o(posts_count[u])
     );
-  end
-
-  // Fold the solver's own skip events, which are not counted
-  always_comb begin
-    unused_skip_event = 1'b0;
-    for (int unsigned u = 0; u < N_USER; u++) begin
-      unused_skip_event = unused_skip_event ^ qrd_wbank_stat[u].skip_event;
-    end
   end
 
   // Solver controls

@@ -71,14 +71,14 @@ module dln_wbank
     input logic          [N_ELEM-1:0] ingress_wbank_link_drop,
     input logic          [N_ELEM-1:0] ingress_wbank_missed_mark,
 
-    output logic      [TIME_W-1:0]             wbank_ingress_sync_time,
-    output logic      [N_ELEM-1:0]             wbank_ingress_lane_en,
-    output logic      [      15:0]             wbank_ingress_link_drop_cycles,
-    output logic      [      15:0]             wbank_ingress_mark_period,
-    output dln_wgt_t  [       1:0][N_ELEM-1:0] wbank_ingress_cal,
-    output dln_pend_t                          wbank_ingress_pend_cal,
-    output dln_pend_t                          wbank_ingress_pend_mask,
-    output logic      [N_ELEM-1:0]             wbank_ingress_mask_next,
+    output logic      [       TIME_W-1:0]             wbank_ingress_sync_time,
+    output logic      [       N_ELEM-1:0]             wbank_ingress_lane_en,
+    output logic      [  LINK_DROP_W-1:0]             wbank_ingress_link_drop_cycles,
+    output logic      [MARK_PERIOD_W-1:0]             wbank_ingress_mark_period,
+    output dln_wgt_t  [              1:0][N_ELEM-1:0] wbank_ingress_cal,
+    output dln_pend_t                                 wbank_ingress_pend_cal,
+    output dln_pend_t                                 wbank_ingress_pend_mask,
+    output logic      [       N_ELEM-1:0]             wbank_ingress_mask_next,
 
     input  logic                                           comb_wbank_rd_en,
     input  logic      [SLOT_W-1:0]                         comb_wbank_rd_slot,
@@ -118,7 +118,6 @@ module dln_wbank
   localparam int unsigned TGT_CAL = N_USER + 1;
   localparam int unsigned TGT_MASK = N_USER + 2;
   localparam int unsigned BEAM_W = $clog2(N_BEAM);
-  localparam int unsigned GROUP_W = 3;
 
   logic                                    init_done;
 
@@ -136,11 +135,11 @@ module dln_wbank
 
   // Commit controller state
   logic      [     N_TGT-1:0]              target_commit_applied;
-  logic      [     N_TGT-1:0]              commit_pending;
-  logic      [     N_TGT-1:0]              commit_accept;
-  dln_pend_t [     N_TGT-1:0]              commit_pend;
-  logic      [     N_TGT-1:0][EPOCH_W-1:0] commit_epoch;
-  logic      [    N_ELEM-1:0]              commit_mask_next;
+  logic      [     N_TGT-1:0]              commit_loader_pending;
+  logic      [     N_TGT-1:0]              commit_loader_accept;
+  dln_pend_t [     N_TGT-1:0]              commit_target_pend;
+  logic      [     N_TGT-1:0][EPOCH_W-1:0] commit_regfile_epoch;
+  logic      [    N_ELEM-1:0]              commit_ingress_mask_next;
 
   // Loader
   logic      [     N_TGT-1:0]              loader_commit_open;
@@ -152,9 +151,7 @@ module dln_wbank
   logic      [   GROUP_W-1:0]              loader_tables_wr_group;
   logic      [AXI_DATA_W-1:0]              loader_tables_wr_data;
 
-  // Strobes and protection are ignored, and reads return no table data. The
-  // release needs no action, because entries kept at a sync pulse complete on
-  // the frames of their own generation.
+  // Unused inputs
   logic                                    unused_inputs;
 
   assign unused_inputs = ^{s_apb_pstrb, s_apb_pprot, s_axi_wlast, s_axi_araddr, s_axi_arsize,
@@ -205,8 +202,8 @@ module dln_wbank
       .commit_regfile_code           (commit_regfile_code),
       .commit_regfile_cancel_code    (commit_regfile_cancel_code),
       .commit_regfile_sync_cancel    (commit_regfile_sync_cancel),
-      .commit_regfile_pending        (commit_pending),
-      .commit_regfile_epoch          (commit_epoch),
+      .commit_regfile_pending        (commit_loader_pending),
+      .commit_regfile_epoch          (commit_regfile_epoch),
       .loader_regfile_open           (loader_commit_open),
       .loader_regfile_error          (loader_regfile_error),
       .wbank_ingress_sync_time       (wbank_ingress_sync_time),
@@ -252,19 +249,19 @@ module dln_wbank
       .ingress_wbank_sync_event  (ingress_wbank_sync_event),
       .target_commit_applied     (target_commit_applied),
       .loader_commit_open        (loader_commit_open),
-      .commit_pending            (commit_pending),
-      .commit_accept             (commit_accept),
-      .commit_pend               (commit_pend),
-      .commit_epoch              (commit_epoch),
-      .commit_mask_next          (commit_mask_next),
-      .commit_aux_changed        (wbank_comb_aux_changed),
-      .commit_change             (wbank_snap_change)
+      .commit_loader_pending     (commit_loader_pending),
+      .commit_loader_accept      (commit_loader_accept),
+      .commit_target_pend        (commit_target_pend),
+      .commit_regfile_epoch      (commit_regfile_epoch),
+      .commit_ingress_mask_next  (commit_ingress_mask_next),
+      .commit_comb_aux_changed   (wbank_comb_aux_changed),
+      .commit_snap_change        (wbank_snap_change)
   );
 
-  assign wbank_comb_pend         = commit_pend[N_USER:0];
-  assign wbank_ingress_pend_cal  = commit_pend[TGT_CAL];
-  assign wbank_ingress_pend_mask = commit_pend[TGT_MASK];
-  assign wbank_ingress_mask_next = commit_mask_next;
+  assign wbank_comb_pend         = commit_target_pend[N_USER:0];
+  assign wbank_ingress_pend_cal  = commit_target_pend[TGT_CAL];
+  assign wbank_ingress_pend_mask = commit_target_pend[TGT_MASK];
+  assign wbank_ingress_mask_next = commit_ingress_mask_next;
 
   // Weight loader
   dln_axi_loader #(
@@ -300,8 +297,8 @@ module dln_wbank
       .s_axi_rlast             (s_axi_rlast),
       .s_axi_rvalid            (s_axi_rvalid),
       .s_axi_rready            (s_axi_rready),
-      .commit_loader_pending   (commit_pending),
-      .commit_loader_accept    (commit_accept),
+      .commit_loader_pending   (commit_loader_pending),
+      .commit_loader_accept    (commit_loader_accept),
       .loader_commit_open      (loader_commit_open),
       .loader_regfile_error    (loader_regfile_error),
       .loader_tables_wr_en     (loader_tables_wr_en),

@@ -59,6 +59,16 @@ package dln_wbank_pkg;
   localparam int unsigned STAT_OVERRUNS = 2;
   localparam int unsigned STAT_LINK_DROPS = 3;
 
+  // Index widths of the register arrays, in words
+  localparam int unsigned REG_WORD_LSB = 2;
+  localparam int unsigned ADAPT_INDEX_W = 5;
+  localparam int unsigned COMB_SAT_INDEX_W = 4;
+  localparam int unsigned USER_INDEX_W = 2;
+  localparam int unsigned LANE_INDEX_W = 5;
+  localparam int unsigned LANE_STAT_INDEX_W = $clog2(N_LANE_STAT);
+  localparam int unsigned MISSED_INDEX_W = 5;
+  localparam int unsigned POWER_INDEX_W = 2;
+
   // STATUS fields
   localparam int unsigned STATUS_INIT_DONE = 0;
   localparam int unsigned STATUS_ALIGNING = 1;
@@ -107,7 +117,7 @@ package dln_wbank_pkg;
   localparam int unsigned IRQ_SOLVER_FAULT = 10;
   localparam int unsigned N_IRQ = 11;
 
-  localparam logic [15:0] LINK_DROP_RESET = 16'd64;
+  localparam logic [dln_pkg::LINK_DROP_W-1:0] LINK_DROP_RESET = dln_pkg::LINK_DROP_W'(64);
   localparam logic [31:0] DELTA_RESET = 32'h400;
   localparam logic [31:0] R_FLOOR_RESET = 32'h800;
 
@@ -124,6 +134,7 @@ package dln_wbank_pkg;
   localparam int unsigned BEAT_W = 4;
   localparam int unsigned BURST_MAX = 256;
   localparam int unsigned GROUP_ELEMS = 4;
+  localparam int unsigned GROUP_W = $clog2(dln_pkg::MAX_ELEM / GROUP_ELEMS);
   localparam logic [16:0] AUX_BASE = 17'h0_8000;
   localparam logic [16:0] CAL_BASE = 17'h1_0000;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;

@@ -4,12 +4,11 @@ module dln_wbank_tables
   import dln_pkg::*;
   import dln_wbank_pkg::*;
 #(
-    parameter  int unsigned N_ELEM  = 32,
-    parameter  int unsigned N_USER  = 4,
-    parameter  int unsigned N_AUX   = 8,
-    localparam int unsigned N_BEAM  = N_USER + N_AUX,
-    localparam int unsigned BEAM_W  = $clog2(N_BEAM),
-    localparam int unsigned GROUP_W = 3
+    parameter  int unsigned N_ELEM = 32,
+    parameter  int unsigned N_USER = 4,
+    parameter  int unsigned N_AUX  = 8,
+    localparam int unsigned N_BEAM = N_USER + N_AUX,
+    localparam int unsigned BEAM_W = $clog2(N_BEAM)
 ) (
     input  logic clk_i,
     input  logic rst_ni,

@@ -183,13 +183,13 @@ module dln_commit_formal
       .ingress_wbank_sync_event  (sync_event),
       .target_commit_applied     (applied_q),
       .loader_commit_open        (loader_open),
-      .commit_pending            (pending),
-      .commit_accept             (accept),
-      .commit_pend               (pend),
-      .commit_epoch              (epoch),
-      .commit_mask_next          (mask_next),
-      .commit_aux_changed        (aux_changed),
-      .commit_change             (change)
+      .commit_loader_pending     (pending),
+      .commit_loader_accept      (accept),
+      .commit_target_pend        (pend),
+      .commit_regfile_epoch      (epoch),
+      .commit_ingress_mask_next  (mask_next),
+      .commit_comb_aux_changed   (aux_changed),
+      .commit_snap_change        (change)
   );
 
   // Track each accepted commit per target until it applies or is removed

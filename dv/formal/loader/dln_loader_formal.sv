@@ -4,13 +4,12 @@ module dln_loader_formal
   import dln_pkg::*;
   import dln_wbank_pkg::*;
 #(
-    parameter  int unsigned N_ELEM  = 4,
-    parameter  int unsigned N_USER  = 1,
-    parameter  int unsigned N_AUX   = 1,
-    localparam int unsigned N_BEAM  = N_USER + N_AUX,
-    localparam int unsigned N_TGT   = N_USER + 3,
-    localparam int unsigned BEAM_W  = $clog2(N_BEAM),
-    localparam int unsigned GROUP_W = 3
+    parameter  int unsigned N_ELEM = 4,
+    parameter  int unsigned N_USER = 1,
+    parameter  int unsigned N_AUX  = 1,
+    localparam int unsigned N_BEAM = N_USER + N_AUX,
+    localparam int unsigned N_TGT  = N_USER + 3,
+    localparam int unsigned BEAM_W = $clog2(N_BEAM)
 ) (
     input logic clk_i,
     input logic rst_ni,

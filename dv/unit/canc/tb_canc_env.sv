@@ -13,7 +13,6 @@ module tb_canc_env
     output int unsigned errors_o
 );
 
-  localparam int unsigned N_BEAM = N_USER + N_AUX;
   localparam int unsigned USER_W = (N_USER > 1) ? $clog2(N_USER) : 1;
   localparam int unsigned MAX_LATENCY = 16;
   localparam int unsigned FLIP_WINDOW = 4;
@@ -46,7 +45,6 @@ module tb_canc_env
   logic                                rst_n;
   dln_cpx_t  [N_USER-1:0][ N_LANE-1:0] comb_canc_main;
   dln_cpx_t  [ N_AUX-1:0][ N_LANE-1:0] comb_canc_aux;
-  logic      [N_BEAM-1:0][ N_LANE-1:0] comb_canc_sat;
   dln_side_t                           comb_canc_side;
   logic      [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch;
   logic      [N_USER-1:0][  N_AUX-1:0] wbank_canc_aux_sel;
@@ -74,7 +72,6 @@ module tb_canc_env
       .rst_ni             (rst_n),
       .comb_canc_main     (comb_canc_main),
       .comb_canc_aux      (comb_canc_aux),
-      .comb_canc_sat      (comb_canc_sat),
       .comb_canc_side     (comb_canc_side),
       .comb_canc_epoch    (comb_canc_epoch),
       .wbank_canc_aux_sel (wbank_canc_aux_sel),
@@ -455,7 +452,6 @@ module tb_canc_env
         comb_canc_aux[a][l].im <= draw_sample(data_mode);
       end
     end
-    comb_canc_sat <= (N_BEAM * N_LANE)'($urandom());
   endtask
 
   // Hold the inputs while the design is in reset
@@ -580,7 +576,6 @@ module tb_canc_env
     next_tag              = MARK_TAG;
     comb_canc_main        = '0;
     comb_canc_aux         = '0;
-    comb_canc_sat         = '0;
     comb_canc_epoch       = '0;
     wbank_canc_bypass     = '0;
     wbank_canc_aux_sel    = '1;

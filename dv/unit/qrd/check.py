@@ -271,16 +271,13 @@ def check_events(sc, events, onset):
               f"{may} to {must}), cleared at round {falls[0] // qm.ROUND if falls else None}")
     counts = {c[0]: c[1:] for c in events["C"]}
     for u in range(sc.n_user):
-        skips = int(sc.skip[:, u * qm.N_SUB:(u + 1) * qm.N_SUB].sum())
-        if counts[u][2] != skips:
-            fail(f"beam {u}: {counts[u][2]} skip events for {skips} skipped snapshots")
-        print(f"  beam {u}: {counts[u][0]} posts, {counts[u][1]} held, {counts[u][2]} skips, "
-              f"{counts[u][3]} faulted problems")
+        print(f"  beam {u}: {counts[u][0]} posts, {counts[u][1]} held, "
+              f"{counts[u][2]} faulted problems")
     burst_beam = sc.burst[0] // qm.N_SUB
     if onset[burst_beam] is None:
         fail(f"beam {burst_beam}: the full-scale burst does not overflow in the float model")
-    elif counts[burst_beam][3] != len(sc.burst):
-        fail(f"beam {burst_beam}: {counts[burst_beam][3]} fault events for {len(sc.burst)} "
+    elif counts[burst_beam][2] != len(sc.burst):
+        fail(f"beam {burst_beam}: {counts[burst_beam][2]} fault events for {len(sc.burst)} "
              f"overflowing problems")
 
 

@@ -15,8 +15,8 @@ module dln_qrd_chk
     input logic rst_ni,
 
     input dln_qrd_issue_t              snap_qrd_issue,
-    input logic           [N_USER-1:0] wbank_qrd_reset,
-    input logic           [N_USER-1:0] wbank_qrd_keep,
+    input logic           [N_USER-1:0] top_qrd_reset,
+    input logic           [N_USER-1:0] top_qrd_keep,
     input logic           [N_USER-1:0] qrd_canc_zero,
     input logic                        qrd_canc_wr_en,
     input logic           [USER_W-1:0] qrd_canc_wr_beam,
@@ -112,7 +112,7 @@ module dln_qrd_chk
         end else if (beam_fault[u]) begin
           fault_seen_q[u] <= 1'b1;
         end
-        if (wbank_qrd_reset[u]) begin
+        if (top_qrd_reset[u]) begin
           reset_at_q[u] <= cycle_q;
         end
       end
@@ -139,7 +139,7 @@ module dln_qrd_chk
   // Canceller zeroing follows each reset that does not keep the weights by one cycle
   zero_follows_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q |-> qrd_canc_zero == $past(
-      wbank_qrd_reset & ~wbank_qrd_keep
+      top_qrd_reset & ~top_qrd_keep
   ));
 
   // The rotated vector is read after its write since reset and within 128 cycles of it
@@ -206,6 +206,6 @@ module dln_qrd_chk
   c_fault :
   cover property (@(posedge clk_i) disable iff (!rst_ni) beam_fault != '0);
   c_reset_in_window :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (wbank_qrd_reset & window_active) != '0);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (top_qrd_reset & window_active) != '0);
 
 endmodule

@@ -51,8 +51,8 @@ module tb_dln_qrd;
       .clk_i                 (clk),
       .rst_ni                (rst_n),
       .snap_qrd_issue        (issue),
-      .wbank_qrd_reset       (beam_reset),
-      .wbank_qrd_keep        (keep_none),
+      .top_qrd_reset         (beam_reset),
+      .top_qrd_keep          (keep_none),
       .wbank_qrd_lambda_shift(lambda_shift),
       .wbank_qrd_aux_sel     (aux_sel),
       .wbank_qrd_delta       (delta),
@@ -84,7 +84,7 @@ module tb_dln_qrd;
   int posts = 0;
   int writes = 0;
   int zero_pulses[N_USER];
-  int event_count[N_USER][4];
+  int event_count[N_USER][3];
   logic [N_USER-1:0] fault_seen;
   logic [N_USER-1:0][N_SUB-1:0] written;
   dln_wgt_t [N_AUX-1:0] shadow[N_USER][N_SUB];
@@ -338,8 +338,7 @@ module tb_dln_qrd;
       if (counting) begin
         event_count[u][0] += int'(stat[u].post_event);
         event_count[u][1] += int'(stat[u].held_event);
-        event_count[u][2] += int'(stat[u].skip_event);
-        event_count[u][3] += int'(stat[u].fault_event);
+        event_count[u][2] += int'(stat[u].fault_event);
       end
     end
   end
@@ -350,7 +349,7 @@ module tb_dln_qrd;
     for (int u = 0; u < N_USER; u++) begin
       flip_at[u] = -1;
       zero_pulses[u] = 0;
-      for (int e = 0; e < 4; e++) begin
+      for (int e = 0; e < 3; e++) begin
         event_count[u][e] = 0;
       end
     end
@@ -376,8 +375,8 @@ module tb_dln_qrd;
       expected_zero[reset_beam[r]]++;
     end
     for (int u = 0; u < N_USER; u++) begin
-      $fwrite(event_file, "C %0d %0d %0d %0d %0d\n", u, event_count[u][0], event_count[u][1],
-              event_count[u][2], event_count[u][3]);
+      $fwrite(event_file, "C %0d %0d %0d %0d\n", u, event_count[u][0], event_count[u][1],
+              event_count[u][2]);
       if (zero_pulses[u] != expected_zero[u]) begin
         fail($sformatf(
              "beam %0d: %0d zero pulses for %0d resets", u, zero_pulses[u], expected_zero[u]));

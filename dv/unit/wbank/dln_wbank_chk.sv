@@ -9,7 +9,7 @@ module dln_wbank_chk
     localparam int unsigned N_BEAM  = N_USER + N_AUX,
     localparam int unsigned N_TGT   = N_USER + 3,
     localparam int unsigned BEAM_W  = $clog2(N_BEAM),
-    localparam int unsigned GROUP_W = 3,
+    localparam int unsigned GROUP_W = dln_wbank_pkg::GROUP_W,
     localparam int unsigned ROW_W   = 32 * N_ELEM,
     localparam int unsigned ENTRY_W = 2 * N_TGT + TIME_W + GEN_W + EPOCH_W + N_AUX + 1
 ) (
@@ -63,8 +63,8 @@ module dln_wbank_chk
     input logic      [N_USER:0] comb_wbank_applied,
     input logic                 ingress_wbank_release,
 
-    input logic [  N_TGT-1:0]              commit_pending,
-    input logic [  N_TGT-1:0]              commit_accept,
+    input logic [  N_TGT-1:0]              commit_loader_pending,
+    input logic [  N_TGT-1:0]              commit_loader_accept,
     input logic [  N_TGT-1:0]              loader_commit_open,
     input logic [  N_TGT-1:0][ENTRY_W-1:0] commit_entries,
     input logic                            loader_tables_wr_en,
@@ -86,9 +86,9 @@ module dln_wbank_chk
     input dln_timebase_t                                ingress_wbank_time,
     input logic                                         ingress_wbank_sync_event,
     input logic                       [ N_TGT-1:0]      target_commit_applied,
-    input dln_pend_t                  [ N_TGT-1:0]      commit_pend,
-    input logic                       [ N_TGT-1:0][7:0] commit_epoch,
-    input logic                       [N_ELEM-1:0]      commit_mask_next,
+    input dln_pend_t                  [ N_TGT-1:0]      commit_target_pend,
+    input logic                       [ N_TGT-1:0][7:0] commit_regfile_epoch,
+    input logic                       [N_ELEM-1:0]      commit_ingress_mask_next,
     input logic                       [ N_TGT-1:0]      commit_alloc,
     input logic                       [ N_TGT-1:0]      commit_waiting,
     input logic                       [ N_AUX-1:0]      regfile_commit_aux_changed,
@@ -167,7 +167,7 @@ module dln_wbank_chk
         burst_targets_q <= aw_targets;
         burst_id_q <= s_axi_awid;
         burst_refused_q <= (aw_targets == '0) || !aw_form_ok ||
-            ((aw_targets & (commit_pending | commit_accept)) != '0);
+            ((aw_targets & (commit_loader_pending | commit_loader_accept)) != '0);
       end
       if (s_axi_wvalid && s_axi_wready && (s_axi_wstrb != '1)) begin
         burst_refused_q <= 1'b1;
@@ -248,11 +248,11 @@ module dln_wbank_chk
   // Target of a shadow write
   always_comb begin
     if (loader_tables_wr_cal) begin
-      write_target_pending = commit_pending[TGT_CAL];
+      write_target_pending = commit_loader_pending[TGT_CAL];
     end else if (32'(loader_tables_wr_beam) < N_USER) begin
-      write_target_pending = commit_pending[loader_tables_wr_beam];
+      write_target_pending = commit_loader_pending[loader_tables_wr_beam];
     end else begin
-      write_target_pending = commit_pending[TGT_AUX];
+      write_target_pending = commit_loader_pending[TGT_AUX];
     end
   end
 
@@ -388,9 +388,9 @@ module dln_wbank_chk
   a_entries_disjoint :
   assert property (@(posedge clk_i) disable iff (!rst_ni) entries_disjoint);
   a_accept_not_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_accept & loader_commit_open) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_loader_accept & loader_commit_open) == '0);
   a_accept_not_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_accept & commit_pending) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_loader_accept & commit_loader_pending) == '0);
   a_shadow_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    loader_tables_wr_en |-> !write_target_pending);
@@ -418,10 +418,10 @@ module dln_wbank_chk
 
   a_pend_cal_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wbank_ingress_pend_cal.valid |-> commit_pending[TGT_CAL]);
+                   wbank_ingress_pend_cal.valid |-> commit_loader_pending[TGT_CAL]);
   a_pend_mask_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wbank_ingress_pend_mask.valid |-> commit_pending[N_TGT-1]);
+                   wbank_ingress_pend_mask.valid |-> commit_loader_pending[N_TGT-1]);
 
   for (genvar i = 0; i <= N_USER; i++) begin : g_comb
     a_comb_applied :
@@ -429,7 +429,7 @@ module dln_wbank_chk
                      comb_wbank_applied[i] |-> wbank_comb_pend[i].valid);
     a_pend_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     wbank_comb_pend[i].valid |-> commit_pending[i]);
+                     wbank_comb_pend[i].valid |-> commit_loader_pending[i]);
   end
 
   // Loader: target open from address to response, answer judged at the address and strobes,
@@ -466,55 +466,55 @@ module dln_wbank_chk
   end
 
   a_pending_by_accept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_pending & ~$past(
-      commit_pending | commit_accept
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_loader_pending & ~$past(
+      commit_loader_pending | commit_loader_accept
   )) == '0);
   a_refused_no_accept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   regfile_commit_req && commit_regfile_code != CODE_OK |-> commit_accept == '0);
+                   regfile_commit_req && commit_regfile_code != CODE_OK |-> commit_loader_accept == '0);
   a_mask_by_accept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_accept[TGT_MASK] |=> $stable(
-      commit_mask_next
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_loader_accept[TGT_MASK] |=> $stable(
+      commit_ingress_mask_next
   ));
   a_epoch_by_apply :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (target_commit_applied & commit_waiting) == '0 |=> $stable(
-      commit_epoch
+      commit_regfile_epoch
   ));
   a_accept_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_accept != '0 |-> ingress_wbank_time.running &&
+                   commit_loader_accept != '0 |-> ingress_wbank_time.running &&
                    !ingress_wbank_sync_event && regfile_commit_time[3:0] == '0 &&
                    {1'b0, regfile_commit_time} >=
                    {1'b0, ingress_wbank_time.now} + WIDE_TIME_W'(COMMIT_MIN_LEAD));
   a_cancel_whole :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    regfile_cancel_req && commit_regfile_cancel_code == CODE_CANCEL_OK |=>
-                   (commit_pending & $past(
+                   (commit_loader_pending & $past(
       regfile_commit_targets
   )) == '0);
 
   for (genvar t = 0; t < N_TGT; t++) begin : g_target
     a_view_on_accept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     commit_accept[t] |=> commit_pend[t].valid && commit_pend[t].time_at == $past(
+                     commit_loader_accept[t] |=> commit_target_pend[t].valid && commit_target_pend[t].time_at == $past(
         regfile_commit_time
-    ) && commit_pend[t].gen == $past(
+    ) && commit_target_pend[t].gen == $past(
         ingress_wbank_time.gen
     ));
     a_view_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     commit_pend[t].valid |=> !commit_pend[t].valid || $stable(
-        commit_pend[t]
+                     commit_target_pend[t].valid |=> !commit_target_pend[t].valid || $stable(
+        commit_target_pend[t]
     ));
     a_view_kept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     commit_pend[t].valid && !target_commit_applied[t] && !regfile_cancel_req &&
-                     !ingress_wbank_sync_event |=> commit_pend[t].valid);
+                     commit_target_pend[t].valid && !target_commit_applied[t] && !regfile_cancel_req &&
+                     !ingress_wbank_sync_event |=> commit_target_pend[t].valid);
     a_epoch_taken :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     target_commit_applied[t] && commit_waiting[t] |=> commit_epoch[t] == $past(
-        commit_pend[t].epoch
+                     target_commit_applied[t] && commit_waiting[t] |=> commit_regfile_epoch[t] == $past(
+        commit_target_pend[t].epoch
     ));
   end
 
@@ -525,7 +525,7 @@ module dln_wbank_chk
                    !commit_waiting[TGT_AUX] |-> wbank_comb_aux_changed == '0);
   a_aux_changed_accept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   commit_accept[TGT_AUX] |=> wbank_comb_aux_changed == $past(
+                   commit_loader_accept[TGT_AUX] |=> wbank_comb_aux_changed == $past(
       regfile_commit_aux_changed
   ));
   a_aux_changed_stable :
@@ -542,9 +542,9 @@ module dln_wbank_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    target_commit_applied[TGT_CAL] && commit_waiting[TGT_CAL] |=>
                    wbank_snap_change.time_at == $past(
-      commit_pend[TGT_CAL].time_at
+      commit_target_pend[TGT_CAL].time_at
   ) && wbank_snap_change.gen == $past(
-      commit_pend[TGT_CAL].gen
+      commit_target_pend[TGT_CAL].gen
   ));
 
   // Targets applied at the ingress switch on the sample with time T, so a running time base of
@@ -552,9 +552,9 @@ module dln_wbank_chk
   for (genvar t = TGT_CAL; t <= TGT_MASK; t++) begin : g_ingress_target
     a_never_late :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     commit_pend[t].valid && ingress_wbank_time.running &&
-                     commit_pend[t].gen == ingress_wbank_time.gen |->
-                     {1'b0, ingress_wbank_time.now} <= {1'b0, commit_pend[t].time_at} +
+                     commit_target_pend[t].valid && ingress_wbank_time.running &&
+                     commit_target_pend[t].gen == ingress_wbank_time.gen |->
+                     {1'b0, ingress_wbank_time.now} <= {1'b0, commit_target_pend[t].time_at} +
                      WIDE_TIME_W'(1));
   end
 
@@ -600,11 +600,11 @@ module dln_wbank_chk
 
   c_commit_beam_and_aux :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_accept[TGT_AUX] && commit_accept[N_USER-1:0] != '0);
+      commit_loader_accept[TGT_AUX] && commit_loader_accept[N_USER-1:0] != '0);
   c_commit_cal :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_accept[TGT_CAL]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_loader_accept[TGT_CAL]);
   c_commit_mask :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_accept[N_TGT-1]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_loader_accept[N_TGT-1]);
 
   c_cancel_ok :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -416,7 +416,6 @@ module tb_wbank_env
   always @(posedge clk) begin
     for (int u = 0; u < N_USER; u++) begin
       ev_skip[u]             <= (event_rate != 0) && ($urandom % 1000 < event_rate);
-      ev_stat[u].skip_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       ev_stat[u].fault_event <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       ev_stat[u].held_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
       ev_stat[u].post_event  <= (event_rate != 0) && ($urandom % 1000 < event_rate);
