@@ -75,91 +75,89 @@ module dln_top
   localparam int unsigned N_BEAM = N_USER + N_AUX;
   localparam int unsigned USER_W = (N_USER > 1) ? $clog2(N_USER) : 1;
 
-  logic                                                              rst_n;
+  logic                                                           rst_n;
 
   // Ingress side
-  logic                                                              wbank_init_done;
-  logic           [       TIME_W-1:0]                                wbank_ingress_sync_time;
-  logic           [       N_ELEM-1:0]                                wbank_ingress_lane_en;
-  logic           [  LINK_DROP_W-1:0]                                wbank_ingress_link_drop_cycles;
-  logic           [MARK_PERIOD_W-1:0]                                wbank_ingress_mark_period;
-  dln_wgt_t       [              1:0][       N_ELEM-1:0]             wbank_ingress_cal;
-  dln_pend_t                                                         wbank_ingress_pend_cal;
-  dln_pend_t                                                         wbank_ingress_pend_mask;
-  logic           [       N_ELEM-1:0]                                wbank_ingress_mask_next;
-  dln_cpx_t       [       N_ELEM-1:0]                                ingress_afb_data;
-  dln_side_t                                                         ingress_afb_side;
-  dln_timebase_t                                                     ingress_wbank_time;
-  logic                                                              ingress_wbank_sync_event;
-  logic                                                              ingress_wbank_release;
-  logic                                                              ingress_wbank_aligning;
-  logic                                                              ingress_wbank_cal_sel;
-  logic                                                              ingress_wbank_cal_applied;
-  logic                                                              ingress_wbank_mask_applied;
-  logic           [       N_ELEM-1:0]                                ingress_wbank_mask_active;
-  logic           [       N_ELEM-1:0]                                ingress_wbank_gap;
-  logic           [       N_ELEM-1:0]                                ingress_wbank_underrun;
-  logic           [       N_ELEM-1:0]                                ingress_wbank_overrun;
-  logic           [       N_ELEM-1:0]                                ingress_wbank_link_drop;
-  logic           [       N_ELEM-1:0]                                ingress_wbank_missed_mark;
+  logic                                                           wbank_init_done;
+  logic           [    TIME_W-1:0]                                wbank_ingress_sync_time;
+  logic           [    N_ELEM-1:0]                                wbank_ingress_lane_en;
+  dln_wgt_t       [           1:0][       N_ELEM-1:0]             wbank_ingress_cal;
+  dln_pend_t                                                      wbank_ingress_pend_cal;
+  dln_pend_t                                                      wbank_ingress_pend_mask;
+  logic           [    N_ELEM-1:0]                                wbank_ingress_mask_next;
+  dln_cpx_t       [    N_ELEM-1:0]                                ingress_afb_data;
+  dln_side_t                                                      ingress_afb_side;
+  dln_timebase_t                                                  ingress_wbank_time;
+  logic                                                           ingress_wbank_sync_event;
+  logic                                                           ingress_wbank_release;
+  logic                                                           ingress_wbank_aligning;
+  logic                                                           ingress_wbank_cal_sel;
+  logic                                                           ingress_wbank_cal_applied;
+  logic                                                           ingress_wbank_mask_applied;
+  logic           [    N_ELEM-1:0]                                ingress_wbank_mask_active;
+  logic           [    N_ELEM-1:0]                                ingress_wbank_gap;
+  logic           [    N_ELEM-1:0]                                ingress_wbank_underrun;
+  logic           [    N_ELEM-1:0]                                ingress_wbank_overrun;
+  logic           [    N_ELEM-1:0]                                ingress_wbank_link_drop;
+  logic           [    N_ELEM-1:0]                                ingress_wbank_missed_mark;
 
   // Analysis bank to beamformer
-  dln_cpx_t       [       N_ELEM-1:0][       N_LANE-1:0]             afb_comb_data;
-  dln_side_t                                                         afb_comb_side;
+  dln_cpx_t       [    N_ELEM-1:0][       N_LANE-1:0]             afb_comb_data;
+  dln_side_t                                                      afb_comb_side;
 
   // Beamformer
-  logic                                                              comb_wbank_rd_en;
-  logic           [       SLOT_W-1:0]                                comb_wbank_rd_slot;
-  logic           [         N_USER:0]                                comb_wbank_bank;
-  dln_wgt_t       [       N_BEAM-1:0][       N_LANE-1:0][N_ELEM-1:0] wbank_comb_weight;
-  dln_pend_t      [         N_USER:0]                                wbank_comb_pend;
-  logic           [        N_AUX-1:0]                                wbank_comb_aux_changed;
-  logic           [         N_USER:0]                                comb_wbank_applied;
-  logic           [       N_BEAM-1:0]                                comb_wbank_sat;
-  dln_cpx_t       [       N_USER-1:0][       N_LANE-1:0]             comb_canc_main;
-  dln_cpx_t       [        N_AUX-1:0][       N_LANE-1:0]             comb_canc_aux;
-  logic           [       N_BEAM-1:0][       N_LANE-1:0]             comb_canc_sat;
-  dln_side_t                                                         comb_canc_side;
-  logic           [       N_USER-1:0][      EPOCH_W-1:0]             comb_canc_epoch;
-  logic           [        N_AUX-1:0]                                comb_snap_aux_changed;
+  logic                                                           comb_wbank_rd_en;
+  logic           [    SLOT_W-1:0]                                comb_wbank_rd_slot;
+  logic           [      N_USER:0]                                comb_wbank_bank;
+  dln_wgt_t       [    N_BEAM-1:0][       N_LANE-1:0][N_ELEM-1:0] wbank_comb_weight;
+  dln_pend_t      [      N_USER:0]                                wbank_comb_pend;
+  logic           [     N_AUX-1:0]                                wbank_comb_aux_changed;
+  logic           [      N_USER:0]                                comb_wbank_applied;
+  logic           [    N_BEAM-1:0]                                comb_wbank_sat;
+  dln_cpx_t       [    N_USER-1:0][       N_LANE-1:0]             comb_canc_main;
+  dln_cpx_t       [     N_AUX-1:0][       N_LANE-1:0]             comb_canc_aux;
+  logic           [    N_BEAM-1:0][       N_LANE-1:0]             comb_canc_sat;
+  dln_side_t                                                      comb_canc_side;
+  logic           [    N_USER-1:0][      EPOCH_W-1:0]             comb_canc_epoch;
+  logic           [     N_AUX-1:0]                                comb_snap_aux_changed;
 
   // Snapshot unit and solver
-  logic           [       N_USER-1:0][ADAPT_SHIFT_W-1:0]             wbank_snap_input_shift;
-  logic           [       N_USER-1:0][        N_AUX-1:0]             wbank_snap_aux_sel;
-  logic           [       N_USER-1:0]                                wbank_snap_reset;
-  dln_change_t                                                       wbank_snap_change;
-  logic           [       N_USER-1:0]                                snap_wbank_skip;
-  dln_qrd_issue_t                                                    snap_qrd_issue;
-  logic           [       N_USER-1:0]                                snap_qrd_reset;
-  logic           [       N_USER-1:0]                                snap_top_keep;
-  logic           [       N_USER-1:0]                                top_qrd_keep;
-  logic           [       N_USER-1:0][ QRD_LAMBDA_W-1:0]             wbank_qrd_lambda_shift;
-  logic           [       N_USER-1:0][        N_AUX-1:0]             wbank_qrd_aux_sel;
-  logic           [   QRD_DIAG_W-1:0]                                wbank_qrd_delta;
-  logic           [   QRD_DIAG_W-1:0]                                wbank_qrd_r_floor;
-  dln_qrd_stat_t  [       N_USER-1:0]                                qrd_wbank_stat;
-  logic           [       N_USER-1:0]                                top_qrd_reset;
+  logic           [    N_USER-1:0][ADAPT_SHIFT_W-1:0]             wbank_snap_input_shift;
+  logic           [    N_USER-1:0][        N_AUX-1:0]             wbank_snap_aux_sel;
+  logic           [    N_USER-1:0]                                wbank_snap_reset;
+  dln_change_t                                                    wbank_snap_change;
+  logic           [    N_USER-1:0]                                snap_wbank_skip;
+  dln_qrd_issue_t                                                 snap_qrd_issue;
+  logic           [    N_USER-1:0]                                snap_qrd_reset;
+  logic           [    N_USER-1:0]                                snap_top_keep;
+  logic           [    N_USER-1:0]                                top_qrd_keep;
+  logic           [    N_USER-1:0][ QRD_LAMBDA_W-1:0]             wbank_qrd_lambda_shift;
+  logic           [    N_USER-1:0][        N_AUX-1:0]             wbank_qrd_aux_sel;
+  logic           [QRD_DIAG_W-1:0]                                wbank_qrd_delta;
+  logic           [QRD_DIAG_W-1:0]                                wbank_qrd_r_floor;
+  dln_qrd_stat_t  [    N_USER-1:0]                                qrd_wbank_stat;
+  logic           [    N_USER-1:0]                                top_qrd_reset;
 
   // Canceller
-  logic           [       N_USER-1:0][        N_AUX-1:0]             wbank_canc_aux_sel;
-  logic           [       N_USER-1:0]                                wbank_canc_bypass;
-  logic                                                              qrd_canc_wr_en;
-  logic           [       USER_W-1:0]                                qrd_canc_wr_beam;
-  logic           [        SUB_W-1:0]                                qrd_canc_wr_subband;
-  dln_wgt_t       [        N_AUX-1:0]                                qrd_canc_wr_weight;
-  logic                                                              qrd_canc_post_en;
-  logic           [       USER_W-1:0]                                qrd_canc_post_beam;
-  logic           [        N_SUB-1:0]                                qrd_canc_post_mask;
-  logic           [       N_USER-1:0]                                qrd_canc_zero;
-  logic           [       N_USER-1:0]                                top_canc_zero;
-  logic           [       N_USER-1:0]                                canc_qrd_flip;
-  logic           [       N_USER-1:0]                                canc_wbank_sat;
-  dln_cpx_t       [       N_USER-1:0][       N_LANE-1:0]             canc_sfb_data;
-  dln_side_t                                                         canc_sfb_side;
-  logic           [       N_USER-1:0][      EPOCH_W-1:0]             canc_sfb_epoch;
+  logic           [    N_USER-1:0][        N_AUX-1:0]             wbank_canc_aux_sel;
+  logic           [    N_USER-1:0]                                wbank_canc_bypass;
+  logic                                                           qrd_canc_wr_en;
+  logic           [    USER_W-1:0]                                qrd_canc_wr_beam;
+  logic           [     SUB_W-1:0]                                qrd_canc_wr_subband;
+  dln_wgt_t       [     N_AUX-1:0]                                qrd_canc_wr_weight;
+  logic                                                           qrd_canc_post_en;
+  logic           [    USER_W-1:0]                                qrd_canc_post_beam;
+  logic           [     N_SUB-1:0]                                qrd_canc_post_mask;
+  logic           [    N_USER-1:0]                                qrd_canc_zero;
+  logic           [    N_USER-1:0]                                top_canc_zero;
+  logic           [    N_USER-1:0]                                canc_qrd_flip;
+  logic           [    N_USER-1:0]                                canc_wbank_sat;
+  dln_cpx_t       [    N_USER-1:0][       N_LANE-1:0]             canc_sfb_data;
+  dln_side_t                                                      canc_sfb_side;
+  logic           [    N_USER-1:0][      EPOCH_W-1:0]             canc_sfb_epoch;
 
   // Synthesis bank
-  logic           [       N_USER-1:0]                                sfb_wbank_drop;
+  logic           [    N_USER-1:0]                                sfb_wbank_drop;
 
   // Reset release
   dln_rst_sync u_rst_sync (
@@ -167,6 +165,10 @@ module dln_top
       .rst_ni(rst_ni),
       .rst_no(rst_n)
   );
+
+  // Lane control words
+  logic [  LINK_DROP_W-1:0] wbank_ingress_link_drop_cycles;
+  logic [MARK_PERIOD_W-1:0] wbank_ingress_mark_period;
 
   // Lanes, alignment, calibration and mask
   dln_ingress #(

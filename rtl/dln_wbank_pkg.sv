@@ -59,7 +59,7 @@ package dln_wbank_pkg;
   localparam int unsigned STAT_OVERRUNS = 2;
   localparam int unsigned STAT_LINK_DROPS = 3;
 
-  // Index widths of the register arrays, in words
+  // Register array index widths
   localparam int unsigned REG_WORD_LSB = 2;
   localparam int unsigned ADAPT_INDEX_W = 5;
   localparam int unsigned COMB_SAT_INDEX_W = 4;
