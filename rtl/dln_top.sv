@@ -81,8 +81,6 @@ module dln_top
   logic                                                           wbank_init_done;
   logic           [    TIME_W-1:0]                                wbank_ingress_sync_time;
   logic           [    N_ELEM-1:0]                                wbank_ingress_lane_en;
-  logic           [          15:0]                                wbank_ingress_link_drop_cycles;
-  logic           [          15:0]                                wbank_ingress_mark_period;
   dln_wgt_t       [           1:0][       N_ELEM-1:0]             wbank_ingress_cal;
   dln_pend_t                                                      wbank_ingress_pend_cal;
   dln_pend_t                                                      wbank_ingress_pend_mask;
@@ -167,6 +165,10 @@ module dln_top
       .rst_ni(rst_ni),
       .rst_no(rst_n)
   );
+
+  // Lane control words
+  logic [  LINK_DROP_W-1:0] wbank_ingress_link_drop_cycles;
+  logic [MARK_PERIOD_W-1:0] wbank_ingress_mark_period;
 
   // Lanes, alignment, calibration and mask
   dln_ingress #(
@@ -289,8 +291,8 @@ module dln_top
       .clk_i                 (clk_i),
       .rst_ni                (rst_n),
       .snap_qrd_issue        (snap_qrd_issue),
-      .wbank_qrd_reset       (top_qrd_reset),
-      .wbank_qrd_keep        (top_qrd_keep),
+      .top_qrd_reset         (top_qrd_reset),
+      .top_qrd_keep          (top_qrd_keep),
       .wbank_qrd_lambda_shift(wbank_qrd_lambda_shift),
       .wbank_qrd_aux_sel     (wbank_qrd_aux_sel),
       .wbank_qrd_delta       (wbank_qrd_delta),
@@ -316,7 +318,6 @@ module dln_top
       .rst_ni             (rst_n),
       .comb_canc_main     (comb_canc_main),
       .comb_canc_aux      (comb_canc_aux),
-      .comb_canc_sat      (comb_canc_sat),
       .comb_canc_side     (comb_canc_side),
       .comb_canc_epoch    (comb_canc_epoch),
       .wbank_canc_aux_sel (wbank_canc_aux_sel),
