@@ -433,7 +433,8 @@ canceller weights for a beam every 64 rounds.
   two CW interferers whose frequency difference is a multiple of 450 kHz into one, and the
   solver would then cancel only their sum.
 * Snapshot samples are shifted right by ``INPUT_SHIFT`` with rounding before the solver.
-  Auxiliary beams not in ``AUX_SEL`` are forced to zero.
+  Auxiliary beams outside the solver's selection (the ``AUX_SEL`` taken at the beam's last
+  restart, see Restarts) are forced to zero.
 * A snapshot from an invalid frame, or with a saturated main or selected auxiliary sample,
   is skipped, leaves the problem's state unchanged for that round and counts in
   ``SKIPS``. So does a snapshot that a problem lacks in a round, which happens only around
@@ -465,6 +466,17 @@ taken from the restart frame until its problems restart are discarded and not co
 a whole round of snapshots from the restart frame onward has been captured. When they
 restart, the beam's ``SOLVER_STATUS.FAULT`` clears, the solver takes the beam's
 ``AUX_SEL``, and a post window of the beam in progress is aborted.
+
+The selection taken at a restart is the solver's selection until the next restart. It
+masks the snapshots, decides which saturated auxiliary samples skip a snapshot and picks
+the rows of the back-substitution. A write of ``AUX_SEL`` without ``RESET`` does not change
+it, so the beam keeps adapting and posting for the auxiliary subspace it restarted with.
+The canceller sum, however, uses ``AUX_SEL`` from the next frame start. A write that adds
+auxiliary beams therefore leaves the output unchanged, because the posted weights of the
+added beams are zero, while a write that removes a selected beam drops its term from the
+output at once. Write ``RESET`` with every change of ``AUX_SEL`` to avoid this. After a
+reset of the block the solver's selection is empty until the beam's first restart request,
+so write ``RESET`` when you first enable a beam.
 
 .. list-table::
    :header-rows: 1
@@ -514,12 +526,20 @@ state unchanged, are not counted in ``SKIPS``, and spoil a post window that rece
 like any other skip. A post window that receives no skipped snapshot posts as usual, even
 after ``T``, because it rests only on snapshots of frames before ``T / 16``.
 
-When a second calibration or mask commit of the same generation applies before the restart
-frame of the first, the skips run on from the first commit's frame ``T / 16`` and the beams
-restart once, at the restart frame of the second commit. Only frames of the commit's own
-generation count. If a re-sync ends the timeline before frame ``T / 16 + 15`` has left the
-beamformer, the commit restarts no beam, and the skips end with the timeline. In that case
-write ``ADAPT_CTRL.RESET`` for the adapting beams after the re-sync.
+A second calibration or mask commit of the same generation, at time ``T2``, merges with a
+first one at ``T1`` when ``T2 <= T1 + 288`` in both builds. Its switch then reaches the
+snapshot unit before the first commit's restart frame does, because that frame arrives 289
+cycles (291 in the large build) after the first switch. The skips of a merged pair run on
+from frame ``T1 / 16``, frame ``T1 / 16 + 15`` is a skip as well, and the beams restart
+once, at frame ``T2 / 16 + 15``. A later commit does not merge. The first commit then
+restarts the beams at frame ``T1 / 16 + 15``, and the second commit has its own skips from
+frame ``T2 / 16`` and its own restart frame. Only frames of the commit's own generation
+count.
+
+If a re-sync ends the timeline before frame ``T / 16 + 15`` has left the beamformer, the
+commit restarts no beam, and the skips end with the timeline. This holds even when a fill
+frame of the old timeline carries tag ``T + 240``, because fill frames never restart a beam.
+In that case write ``ADAPT_CTRL.RESET`` for the adapting beams after the re-sync.
 
 Restart spacing
 ^^^^^^^^^^^^^^^

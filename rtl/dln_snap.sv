@@ -120,6 +120,8 @@ module dln_snap
   logic     [    TIME_W-1:0]             change_first_q;
   logic     [    TIME_W-1:0]             change_restart_q;
   logic                                  change_frame_p0;
+  logic                                  change_end_p0;
+  logic                                  change_merge_p2;
   logic                                  change_restart_p0;
   logic                                  change_drop_p0;
   logic                                  settle_frame_p0;
@@ -150,6 +152,7 @@ module dln_snap
   logic     [    N_USER-1:0]             restart_p1;
   logic     [    N_USER-1:0]             zero_q;
   logic     [    N_USER-1:0]             keep_p1;
+  logic     [    N_USER-1:0][ N_AUX-1:0] solver_sel_q;
 
   // Issue pipeline
   logic     [   ROUND_W-1:0]             issue_count_q;
@@ -314,12 +317,18 @@ module dln_snap
 
   // Judge each frame start against the run. Frames of the run's generation from the first
   // switch time up to the restart frame are settling frames. A frame of another generation
-  // after the run has started ends the run without a restart.
+  // after the run has started ends the run without a restart, and so does an invalid restart
+  // frame, because only a re-sync fill frame of the run's generation can be invalid.
   assign change_frame_p0 = capture_frame_start_p0 && change_run_q && capture_gen_hit_p0;
-  assign change_restart_p0 = change_frame_p0 && capture_restart_hit_p0;
+  assign change_end_p0 = change_frame_p0 && capture_restart_hit_p0;
+
+  // Let a switch of the run's generation that arrives with the restart frame move the restart,
+  // so that the beams restart once and that frame settles
+  assign change_merge_p2 = change_valid_p2 && change_run_q && (change_gen_q == change_gen_p2);
+  assign change_restart_p0 = change_end_p0 && capture_valid_p0 && !change_merge_p2;
   assign change_drop_p0 = capture_frame_start_p0 && change_run_q && change_started_q &&
       !capture_gen_hit_p0;
-  assign settle_frame_p0 = change_frame_p0 && !capture_restart_hit_p0 &&
+  assign settle_frame_p0 = change_frame_p0 && (!capture_restart_hit_p0 || change_merge_p2) &&
       (change_started_q || capture_first_hit_p0);
 
   // Open a run at a switch, or move the restart of a run of the same generation to the later one
@@ -332,7 +341,7 @@ module dln_snap
       change_restart_q <= '0;
     end else if (change_valid_p2) begin
       change_restart_q <= change_restart_p2;
-      if (change_run_q && (change_gen_q == change_gen_p2)) begin
+      if (change_merge_p2) begin
         change_started_q <= change_started_q || settle_frame_p0;
       end else begin
         change_run_q     <= 1'b1;
@@ -340,7 +349,7 @@ module dln_snap
         change_gen_q     <= change_gen_p2;
         change_first_q   <= change_time_p2;
       end
-    end else if (change_restart_p0 || change_drop_p0) begin
+    end else if (change_end_p0 || change_drop_p0) begin
       change_run_q     <= 1'b0;
       change_started_q <= 1'b0;
     end else if (settle_frame_p0) begin
@@ -538,6 +547,20 @@ module dln_snap
     end
   end
 
+  // Take each beam's selection in the cycle its restart pulse reaches the solver, which takes it
+  // in the same cycle. A later AUX_SEL write must not reach the snapshots before the next restart.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solver_sel_q <= '0;
+    end else begin
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        if (snap_qrd_reset[u]) begin
+          solver_sel_q[u] <= wbank_snap_aux_sel[u];
+        end
+      end
+    end
+  end
+
   // Hold a beam's snapshots from its request until its restart
   assign issue_hold_p0 = ((restart_q[issue_beam_p0] != RESTART_IDLE) ||
                           capture_event_p0[issue_beam_p0]) && !restart_p0[issue_beam_p0];
@@ -596,8 +619,10 @@ module dln_snap
     end
   end
 
-  // Mask, scale and judge the snapshot
-  assign issue_sel_p2 = wbank_snap_aux_sel[issue_beam_p2];
+  // Mask, scale and judge the snapshot. The restart issue meets its own pulse in this stage, so
+  // it takes the selection being latched.
+  assign issue_sel_p2 = snap_qrd_reset[issue_beam_p2] ? wbank_snap_aux_sel[issue_beam_p2] :
+      solver_sel_q[issue_beam_p2];
   assign issue_shift_p2 = wbank_snap_input_shift[issue_beam_p2];
 
   assign issue_settle_p2 = issue_filled_p2 && issue_word_p2.settle;

@@ -62,6 +62,7 @@
 `include "adp_combo.svh"
 `include "adp_fastrestart.svh"
 `include "adp_soak.svh"
+`include "adp_auxsel_hold.svh"
 
 // Reset, register map, power meter and lane slip tests
 `include "dp_lane_base.svh"

@@ -64,8 +64,20 @@ module dln_snap_chk
   end
 
   always_ff @(posedge clk_i) begin
-    sel_q    <= wbank_snap_aux_sel;
     settling_q <= issue_first_p2 && issue_settle_p2;
+  end
+
+  // Follow the selection the solver takes with each restart pulse
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+    end else begin
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        if (snap_qrd_reset[u]) begin
+          sel_q[u] <= wbank_snap_aux_sel[u];
+        end
+      end
+    end
   end
 
   assign slot_now = {snap_qrd_issue.pass, snap_qrd_issue.problem};
@@ -140,7 +152,7 @@ module dln_snap_chk
     issue_first_p0 && issue_hold_p0 |-> ##ISSUE_LAT snap_qrd_issue.skip)
   else $error("snap: held issue left without skip");
 
-  // Zero unselected and absent auxiliary inputs
+  // Zero auxiliary inputs outside the solver's selection, and absent ones
   for (genvar a = 0; a < MAX_AUX; a++) begin : g_aux
     if (a < N_AUX) begin : g_present
       assert property (@(posedge clk_i) disable iff (!rst_ni)

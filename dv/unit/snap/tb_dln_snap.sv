@@ -2,7 +2,7 @@
 
 module tb_dln_snap;
 
-  localparam int unsigned TIMEOUT_CYCLES = 600000;
+  localparam int unsigned TIMEOUT_CYCLES = 800000;
 
   logic        clk;
   logic        large_done;

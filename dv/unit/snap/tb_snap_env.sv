@@ -144,6 +144,14 @@ module tb_snap_env
   // Config as driven in the previous cycle, which the unit applies at the port
   logic [N_USER-1:0][SHIFT_W-1:0] shift_prev;
   logic [N_USER-1:0][N_AUX-1:0] sel_prev;
+
+  // Selection each beam's solver took at its last restart pulse
+  logic [N_USER-1:0][N_AUX-1:0] sel_taken;
+
+  // Selection writes aimed at a beam's restart pulse, and fill frames of a re-sync
+  int sel_offset[N_USER];
+  longint sel_write_at[N_USER];
+  bit fill_on;
   logic [N_USER-1:0] reset_prev;
   logic [N_USER-1:0] keep_prev;
 
@@ -171,6 +179,11 @@ module tb_snap_env
   int unsigned keep_restarts;
   int unsigned zero_restarts;
   int unsigned partial_switches;
+  int unsigned stale_issues;
+  int unsigned pulse_writes;
+  int unsigned fill_ends;
+  int unsigned bound_merges;
+  int unsigned bound_splits;
   int unsigned frame_hist[FRAMES];
   int chosen[N_PROB][int];
   real tone_mag[N_PROB][$];
@@ -282,6 +295,7 @@ module tb_snap_env
     keep_prev = '0;
     run = '{default: '0};
     last_run = '{default: '0};
+    sel_taken = '0;
     change_pending = 1'b0;
     release_pending = 1'b0;
     frame_settle = 1'b0;
@@ -359,7 +373,6 @@ module tb_snap_env
       round = ready_round;
       first_of_beam = (subband == 0);
       shift = int'(shift_prev[beam]);
-      sel = sel_prev[beam];
       checked++;
 
       // Requests old enough to reach this issue
@@ -389,6 +402,11 @@ module tb_snap_env
         end else begin
           zero_restarts++;
         end
+        sel_taken[beam] = sel_prev[beam];
+      end
+      sel = sel_taken[beam];
+      if (!hold && sel != sel_prev[beam]) begin
+        stale_issues++;
       end
 
       for (int a = N_AUX; a < MAX_AUX; a++) begin
@@ -564,53 +582,9 @@ module tb_snap_env
         frame_tag = release_tag;
         frame_gen = frame_gen + 1'b1;
         release_pending = 1'b0;
+        fill_on = 1'b0;
       end else begin
         frame_tag = frame_tag + TIME_W'(HOP);
-      end
-    end
-
-    // Take a calibration or mask switch, two frames or more before its frame. A switch of the
-    // run's generation moves the restart, any other opens a new run.
-    wbank_snap_change = '0;
-    if (change_pending && !frame_start) begin
-      wbank_snap_change = '{valid: 1'b1, gen: change_gen, time_at: change_time};
-      change_pending = 1'b0;
-      changes++;
-      if (run.active && run.gen == change_gen) begin
-        run.restart = change_time + TIME_W'(HOP * 15);
-        change_extends++;
-      end else begin
-        run = '{
-            active: 1'b1,
-            started: 1'b0,
-            gen: change_gen,
-            first: change_time,
-            restart: change_time + TIME_W'(HOP * 15)
-        };
-      end
-      last_run = run;
-    end
-
-    // Judge the frame against the run
-    change_restart_now = 1'b0;
-    if (frame_start) begin
-      frame_settle = 1'b0;
-      if (run.active && frame_gen == run.gen && frame_tag == run.restart) begin
-        run.active = 1'b0;
-        change_restarts++;
-        change_restart_now = 1'b1;
-      end else if (run.active && frame_gen == run.gen && (run.started || frame_tag == run.first))
-      begin
-        run.started  = 1'b1;
-        frame_settle = 1'b1;
-        settle_frames++;
-      end else if (run.active && run.started && frame_gen != run.gen) begin
-        run.active = 1'b0;
-        change_drops++;
-      end
-      if (last_run.active && frame_gen != last_run.gen &&
-          (frame_tag == last_run.restart || frame_tag == last_run.first)) begin
-        foreign_hits++;
       end
     end
 
@@ -623,7 +597,7 @@ module tb_snap_env
         frame_valid = 1'b0;
       end else begin
         frame_len   = N_SLOT;
-        frame_valid = ($urandom_range(0, 63) >= invalid_rate);
+        frame_valid = !fill_on && ($urandom_range(0, 63) >= invalid_rate);
       end
       if (!started) begin
         started = 1'b1;
@@ -657,6 +631,56 @@ module tb_snap_env
       end
     end
 
+    // Judge the frame against the run. An invalid restart frame ends the run without a restart.
+    change_restart_now = 1'b0;
+    if (frame_start) begin
+      frame_settle = 1'b0;
+      if (run.active && frame_gen == run.gen && frame_tag == run.restart) begin
+        run.active = 1'b0;
+        if (frame_valid) begin
+          change_restarts++;
+          change_restart_now = 1'b1;
+        end else begin
+          fill_ends++;
+        end
+      end else if (run.active && frame_gen == run.gen && (run.started || frame_tag == run.first))
+      begin
+        run.started  = 1'b1;
+        frame_settle = 1'b1;
+        settle_frames++;
+      end else if (run.active && run.started && frame_gen != run.gen) begin
+        run.active = 1'b0;
+        change_drops++;
+      end
+      if (last_run.active && frame_gen != last_run.gen &&
+          (frame_tag == last_run.restart || frame_tag == last_run.first)) begin
+        foreign_hits++;
+      end
+    end
+
+    // Take a calibration or mask switch, two frames or more before its frame, after the frame
+    // that starts in its cycle. A switch of the run's generation moves the restart, any other
+    // opens a new run.
+    wbank_snap_change = '0;
+    if (change_pending) begin
+      wbank_snap_change = '{valid: 1'b1, gen: change_gen, time_at: change_time};
+      change_pending = 1'b0;
+      changes++;
+      if (run.active && run.gen == change_gen) begin
+        run.restart = change_time + TIME_W'(HOP * 15);
+        change_extends++;
+      end else begin
+        run = '{
+            active: 1'b1,
+            started: 1'b0,
+            gen: change_gen,
+            first: change_time,
+            restart: change_time + TIME_W'(HOP * 15)
+        };
+      end
+      last_run = run;
+    end
+
     // Configuration, from the scenario or at random
     if (config_pending) begin
       wbank_snap_input_shift = next_shift;
@@ -667,6 +691,11 @@ module tb_snap_env
       if ($urandom_range(0, config_period - 1) == 0) begin
         wbank_snap_input_shift[u] = SHIFT_W'($urandom_range(0, shift_max));
         wbank_snap_aux_sel[u] = random_select();
+      end
+      if (sel_write_at[u] == t) begin
+        wbank_snap_aux_sel[u] = wbank_snap_aux_sel[u] ^ N_AUX'($urandom_range(1, (1 << N_AUX) - 1));
+        sel_write_at[u] = -1;
+        pulse_writes++;
       end
     end
 
@@ -714,6 +743,20 @@ module tb_snap_env
           first += (longint'(u * N_SUB) - first % ROUND + ROUND) % ROUND;
           collide_at[u] = first + collide_offset[u];
           collide_offset[u] = 0;
+        end
+      end
+    end
+
+    // Aim a selection write at a beam's restart pulse, which comes one cycle before its issue
+    if (frame_start && cur_frame == 0) begin
+      for (int u = 0; u < N_USER; u++) begin
+        if (sel_offset[u] != 0 && pending[u].size() == 1 &&
+            pending[u][0].clean_round == cur_round - 1) begin
+          longint first;
+          first = t + ISSUE_LAG;
+          first += (longint'(u * N_SUB) - first % ROUND + ROUND) % ROUND;
+          sel_write_at[u] = first - 1 + sel_offset[u] - 2;
+          sel_offset[u] = 0;
         end
       end
     end
@@ -1040,7 +1083,10 @@ module tb_snap_env
     for (int u = 0; u < N_USER; u++) begin
       collide_offset[u] = 0;
       collide_at[u] = -1;
+      sel_offset[u] = 0;
+      sel_write_at[u] = -1;
     end
+    fill_on = 1'b0;
     set_knobs(0, 0, 0, 0, 4);
     for (int u = 0; u < N_USER; u++) begin
       wbank_snap_input_shift[u] = SHIFT_W'($urandom_range(0, 4));
@@ -1113,6 +1159,33 @@ module tb_snap_env
     config_period = 2000;
     report("restart collisions");
 
+    $display("[%s] selections written without a reset, and around the restart pulse", NAME);
+    set_knobs(0, 0, 0, 0, 4);
+    config_period = 1 << 30;
+    next_shift = wbank_snap_input_shift;
+    for (int u = 0; u < N_USER; u++) begin
+      next_sel[u] = random_select();
+    end
+    config_pending = 1'b1;
+    fire_at = '1;
+    run_rounds(4);
+    for (int u = 0; u < N_USER; u++) begin
+      next_sel[u] = wbank_snap_aux_sel[u] ^ N_AUX'($urandom_range(1, (1 << N_AUX) - 1));
+    end
+    config_pending = 1'b1;
+    run_rounds(4);
+    for (int offset = 1; offset <= 3; offset++) begin
+      for (int u = 0; u < N_USER; u++) begin
+        fire_at[u] = 1'b1;
+        sel_offset[u] = offset;
+      end
+      run_rounds(5);
+    end
+    fire_at = '1;
+    run_rounds(4);
+    config_period = 2000;
+    report("selection writes");
+
     $display("[%s] calibration and mask restarts", NAME);
     allow_empty_select = 1'b1;
     config_period = 900;
@@ -1165,9 +1238,55 @@ module tb_snap_env
       release_with(time_at - TIME_W'(HOP * 4));
       run_rounds(4);
     end
+    report("re-sync before a run");
+
+    $display("[%s] re-sync fill frames through the restart frame, or ending before it", NAME);
+    for (int i = 0; i < 6; i++) begin
+      logic [TIME_W-1:0] time_at;
+      change_ahead(3, time_at);
+      to_frame(time_at + TIME_W'(HOP * (1 + 2 * i)));
+      fill_on = 1'b1;
+      if (i % 2 == 0) begin
+        to_frame(time_at + TIME_W'(HOP * (17 + i)));
+        release_with(time_at + TIME_W'(HOP * 40));
+      end else begin
+        to_frame(time_at + TIME_W'(HOP * 12));
+        release_with(time_at + TIME_W'(HOP * 13));
+      end
+      run_rounds(3);
+    end
     config_period = 2000;
     allow_empty_select = 1'b0;
-    report("re-sync before a run");
+    report("fill frames");
+
+    $display("[%s] second switch in the last cycle before the restart frame, and in its first", NAME);
+    for (int i = 0; i < 4; i++) begin
+      logic [TIME_W-1:0] first_at;
+      int unsigned extends_before;
+      change_ahead(3, first_at);
+      to_frame(first_at + TIME_W'(HOP * 14));
+      while (slot != ((i % 2 == 0) ? N_SLOT - 2 : N_SLOT - 1)) begin
+        step();
+      end
+      change_time = first_at + TIME_W'(HOP * 17);
+      change_gen = frame_gen;
+      change_pending = 1'b1;
+      extends_before = change_extends;
+      step();
+      if (i % 2 == 0) begin
+        bound_merges++;
+        if (change_extends != extends_before + 1) begin
+          fail("switch before the restart frame did not extend the run");
+        end
+      end else begin
+        bound_splits++;
+        if (change_extends != extends_before) begin
+          fail("switch with the restart frame extended the run");
+        end
+      end
+      run_cycles(4 * ROUND);
+    end
+    report("merge bound");
 
     $display("[%s] phase sweep between capture and issue rounds", NAME);
     phases = {0, 1, 2, 120, 122, 123, 124, 127, 128, 500, 896, 900, 1000, 1023};
@@ -1232,6 +1351,13 @@ module tb_snap_env
         settle_skips == 0 || keep_restarts < 4 * N_USER || zero_restarts < 4 * N_USER ||
         partial_switches == 0) begin
       fail("a calibration, mask or change mask case was never exercised");
+    end
+    $display(
+        "[%s] %0d issues under a selection written since the restart, %0d writes at a restart pulse, %0d runs ended by a fill frame, %0d merged and %0d split switches at the restart frame",
+        NAME, stale_issues, pulse_writes, fill_ends, bound_merges, bound_splits);
+    if (stale_issues < 2 * N_PROB || pulse_writes < 3 * N_USER || fill_ends < 3 ||
+        bound_merges < 2 || bound_splits < 2) begin
+      fail("a selection, fill frame or merge bound case was never exercised");
     end
     $display("[%s] done, %0d errors", NAME, errors);
     done_o = 1'b1;
