@@ -213,6 +213,12 @@ Top-level tests
      - Re-point with the auxiliary set every 50 us while every beam adapts: every block
        delivered, commits accepted, the re-pointed beam its main beam alone, the other
        beams never waiting and keeping their SINR
+   * - ``adp_auxsel_hold``
+     - both
+     - ``AUX_SEL`` of every beam widened without ``RESET`` while converged on two
+       auxiliary beams: no wait, hold, skip or fault, posts every 64 rounds, SINR within
+       3 dB of the optimum for the first selection 256 updates later, then a reset and
+       the SINR against the optimum for the new selection after 256 updates
 
 The adaptive checks in ``dv/py`` fit the weights the block applies from its output and
 compare the output SINR with the Wiener optimum per subband (computed without the desired

@@ -13,13 +13,23 @@ class adp_auxsel_hold extends adp_restart_base;
     return "adp_auxsel_hold";
   endfunction
 
-  // Select two auxiliary beams near the interferers, then add the beam between them
+  // Point the lower selected auxiliary beam at the CW interferer and the upper one at the
+  // wideband interferer. The added beam looks half a beamwidth beside the wideband interferer,
+  // so a solver that took it into its rows would leave little of that interferer to the upper
+  // beam's row.
   function void choose_selections();
-    bit [31:0] first = (env.n_aux == 8) ? 32'h50 : 32'h9;
-    bit [31:0] second = (env.n_aux == 8) ? 32'h70 : 32'hB;
+    int low = (env.n_aux == 8) ? 4 : 0;
+    int added = low + 1;
+    int high = (env.n_aux == 8) ? 6 : 3;
+    aux_u[low] = cw_u;
+    aux_v[low] = cw_v;
+    aux_u[added] = wideband_u - 0.12;
+    aux_v[added] = wideband_v;
+    aux_u[high] = wideband_u;
+    aux_v[high] = wideband_v;
     for (int b = 0; b < env.n_user; b++) begin
-      aux_sel[b] = first;
-      new_sel[b] = second;
+      aux_sel[b] = (32'd1 << low) | (32'd1 << high);
+      new_sel[b] = aux_sel[b] | (32'd1 << added);
     end
   endfunction
 
