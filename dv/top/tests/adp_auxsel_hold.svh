@@ -13,19 +13,19 @@ class adp_auxsel_hold extends adp_restart_base;
     return "adp_auxsel_hold";
   endfunction
 
-  // Point the lower selected auxiliary beam at the CW interferer and the upper one at the
-  // wideband interferer. The added beam looks half a beamwidth beside the wideband interferer,
-  // so a solver that took it into its rows would leave little of that interferer to the upper
-  // beam's row.
+  // Point the lower selected auxiliary beam at the CW interferer, the added beam at the
+  // wideband interferer and the upper selected beam half a beamwidth beside it. The first
+  // selection cancels both interferers. A solver that took the added beam into its rows
+  // would leave the wideband interferer to a weight that the back-substitution never solves.
   function void choose_selections();
     int low = (env.n_aux == 8) ? 4 : 0;
     int added = low + 1;
     int high = (env.n_aux == 8) ? 6 : 3;
     aux_u[low] = cw_u;
     aux_v[low] = cw_v;
-    aux_u[added] = wideband_u - 0.12;
+    aux_u[added] = wideband_u;
     aux_v[added] = wideband_v;
-    aux_u[high] = wideband_u;
+    aux_u[high] = wideband_u - 0.12;
     aux_v[high] = wideband_v;
     for (int b = 0; b < env.n_user; b++) begin
       aux_sel[b] = (32'd1 << low) | (32'd1 << high);
