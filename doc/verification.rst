@@ -218,7 +218,11 @@ Top-level tests
      - ``AUX_SEL`` of every beam widened without ``RESET`` while converged on two
        auxiliary beams: no wait, hold, skip or fault, posts every 64 rounds, SINR within
        3 dB of the optimum for the first selection 256 updates later, then a reset and
-       the SINR against the optimum for the new selection after 256 updates
+       the SINR against the optimum for the new selection after 256 updates. The SINR
+       check cannot tell the snapshot mask apart: a solver fed the written selection comes
+       within 0.1 dB as well, because its memory of snapshots from before the write keeps
+       the weights near the optimum at this interference-to-noise ratio. ``unit-snap``
+       checks the mask itself
 
 The adaptive checks in ``dv/py`` fit the weights the block applies from its output and
 compare the output SINR with the Wiener optimum per subband (computed without the desired

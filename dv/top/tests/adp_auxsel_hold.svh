@@ -14,9 +14,8 @@ class adp_auxsel_hold extends adp_restart_base;
   endfunction
 
   // Point the lower selected auxiliary beam at the CW interferer, the added beam at the
-  // wideband interferer and the upper selected beam half a beamwidth beside it. The first
-  // selection cancels both interferers. A solver that took the added beam into its rows
-  // would leave the wideband interferer to a weight that the back-substitution never solves.
+  // wideband interferer and the upper selected beam half a beamwidth beside it, so that the
+  // first selection cancels both interferers
   function void choose_selections();
     int low = (env.n_aux == 8) ? 4 : 0;
     int added = low + 1;
