@@ -216,13 +216,12 @@ Top-level tests
    * - ``adp_auxsel_hold``
      - both
      - ``AUX_SEL`` of every beam widened without ``RESET`` while converged on two
-       auxiliary beams: no wait, hold, skip or fault, posts every 64 rounds, SINR within
-       3 dB of the optimum for the first selection 256 updates later, then a reset and
-       the SINR against the optimum for the new selection after 256 updates. The SINR
-       check cannot tell the snapshot mask apart: a solver fed the written selection comes
-       within 0.1 dB as well, because its memory of snapshots from before the write keeps
-       the weights near the optimum at this interference-to-noise ratio. ``unit-snap``
-       checks the mask itself
+       auxiliary beams at ``LAMBDA_SHIFT`` 6: no wait, hold, skip or fault, posts every 64
+       rounds, SINR within 3 dB of the optimum for the first selection 256 and 640 updates
+       after the write, then a reset and the SINR against the optimum for the new
+       selection after 256 updates. A solver fed the written selection passes at 256
+       updates, because its memory of snapshots from before the write still holds the
+       weights near the optimum, and fails by 13 to 17 dB at 640 updates
 
 The adaptive checks in ``dv/py`` fit the weights the block applies from its output and
 compare the output SINR with the Wiener optimum per subband (computed without the desired

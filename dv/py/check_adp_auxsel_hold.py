@@ -36,17 +36,20 @@ def main(folder, cfg, label="adp_auxsel_hold"):
             print(f"{label}: beam {beam} selection write changes nothing")
             failures += 1
 
-        # The first selection still rules 256 updates after the write
-        start = adp.clean_windows(run, beam, meta["hold_measure"], WINDOW, reset2 - 2048)
-        if start is None:
-            print(f"{label}: beam {beam} has no clean window before its second reset")
-            failures += 1
-        else:
+        # The first selection still rules 256 updates after the write, and once the snapshots
+        # from before the write have faded
+        for key, name in (("hold_measure", "held"), ("hold_late", "late")):
+            limit = meta["hold_late"] if key == "hold_measure" else reset2 - 2048
+            start = adp.clean_windows(run, beam, meta[key], WINDOW, limit)
+            if start is None:
+                print(f"{label}: beam {beam} has no clean window from {meta[key]} to {limit}")
+                failures += 1
+                continue
             updates = (start - reset) // adp.ROUND
-            print(f"{label}: beam {beam} held window {start} to {start + WINDOW}, "
+            print(f"{label}: beam {beam} {name} window {start} to {start + WINDOW}, "
                   f"{(start - change) / adp.ROUND:.1f} rounds after the write")
             failed, *_ = adp.judge_window(run, beam, start, WINDOW, (user_w, aux_w[first]), beam,
-                                          f"{label}_held", rls_from=(reset, updates))
+                                          f"{label}_{name}", rls_from=(reset, updates))
             failures += failed
 
         # The second selection converges after the reset

@@ -4,6 +4,7 @@ class adp_auxsel_hold extends adp_restart_base;
   localparam longint ENABLE_AFTER = 4096;
   localparam longint CONVERGE_ROUNDS = 128;
   localparam longint MEASURE_ROUNDS = 256;
+  localparam longint LATE_ROUNDS = 640;
   localparam longint SPARE_ROUNDS = 40;
 
   // Selection written in mid-adaptation, a superset that adds a beam between the selected ones
@@ -36,7 +37,8 @@ class adp_auxsel_hold extends adp_restart_base;
     longint enable_time = sync_time + ENABLE_AFTER;
     longint change_time = enable_time + CONVERGE_ROUNDS * ROUND;
     longint hold_measure = change_time + MEASURE_ROUNDS * ROUND;
-    longint reset2_time = hold_measure + SPARE_ROUNDS * ROUND;
+    longint hold_late = change_time + LATE_ROUNDS * ROUND;
+    longint reset2_time = hold_late + SPARE_ROUNDS * ROUND;
     longint new_measure = reset2_time + MEASURE_ROUNDS * ROUND;
     longint end_time = new_measure + SPARE_ROUNDS * ROUND;
     longint reset_time[MAX_USER];
@@ -45,6 +47,9 @@ class adp_auxsel_hold extends adp_restart_base;
 
     wall_start = clock_seconds();
     raise_cycle_limit(longint'(link_index(end_time)) + 100000);
+
+    // Forget quickly, so that the snapshots from before the write have faded by the late window
+    lambda_shift = 6;
 
     // Place a user on every beam, a CW and a wideband interferer
     default_layout();
@@ -102,6 +107,7 @@ class adp_auxsel_hold extends adp_restart_base;
 
     // Hand the run to the float check
     meta("hold_measure", hold_measure);
+    meta("hold_late", hold_late);
     meta("new_measure", new_measure);
     meta("updates", MEASURE_ROUNDS);
     dump_all(env.time_now() - 16);
