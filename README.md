@@ -82,7 +82,7 @@ Each figure is printed by the named test as a `MEASURE` line when `make test` ru
 | Prototype aliasing and distortion | -65 dB or better | -88.7 dB, -92.1 dB | same table | `make proto` |
 | Output SINR after 256 updates, two interferers 30 dB above noise, below the optimum for the same auxiliary subspace | within 3 dB | 0.8 to 0.9 dB (full band), 1.5 to 2.0 dB (in band) | 0.3 dB | `make top TEST=adp_converge` |
 | Re-convergence after an auxiliary-set switch, below the optimum | within 3 dB after 256 updates | 2.0 to 3.0 dB after 150 to 198 updates | 0.3 dB (full band), 0.6 dB (in band) after 156 to 172 updates | `make top TEST=adp_auxswitch` |
-| Output SINR 256 and 640 updates after AUX_SEL is widened without a reset, below the optimum for the first selection, then after a reset onto the new selection | within 3 dB | 0.3 to 0.4 dB and 0.2 to 0.4 dB (full band), 0.6 to 0.9 dB and 0.4 to 0.7 dB (in band), then 0.5 to 0.6 dB, 1.1 to 1.4 dB | not yet run at LAMBDA_SHIFT 6 | `make top TEST=adp_auxsel_hold` |
+| Output SINR 256 and 640 updates after AUX_SEL is widened without a reset, below the optimum for the first selection, then after a reset onto the new selection | within 3 dB | 0.3 to 0.4 dB and 0.2 to 0.4 dB (full band), 0.6 to 0.9 dB and 0.4 to 0.7 dB (in band), then 0.5 to 0.6 dB, 1.1 to 1.4 dB | 0.1 to 0.2 dB (full band), 0.2 to 0.4 dB (in band) at both, then 0.2 to 0.3 dB, 0.3 to 0.5 dB | `make top TEST=adp_auxsel_hold` |
 | Output SINR after 256 updates, two CW interferers 1.8 MHz apart in one subband, below the optimum | within 3 dB | 0.8 to 1.0 dB (full band), 1.7 to 2.3 dB (in band) | 0.2 to 0.3 dB | `make top TEST=adp_twotone` |
 | Dip before the first post after a calibration commit that changes every phase, and SINR after it, below the optimum | within 3 dB after 256 updates | dip 16.6 to 20.5 dB, then 0.7 to 0.9 dB (full band), 1.5 to 1.9 dB (in band) | dip 17.8 to 19.4 dB, then 0.2 to 0.4 dB | `make top TEST=adp_calrestart` |
 | Dip before the first post after an element mask with the auxiliary weights unchanged, and SINR after it, below the optimum for the masked array | within 3 dB after 256 updates | dip 17.0 to 21.9 dB, then 3.3 to 4.1 dB (in band), missed | dip 24.9 to 27.5 dB, then 4.8 to 5.0 dB (in band), missed | `make top TEST=adp_mask` |
