@@ -438,9 +438,10 @@ canceller weights for a beam every 64 rounds.
   two CW interferers whose frequency difference is a multiple of 450 kHz into one, and the
   solver would then cancel only their sum.
 * Snapshot samples are shifted right by ``INPUT_SHIFT`` with rounding before the solver.
-  A new ``INPUT_SHIFT`` applies from the next captured snapshot, so written without
-  ``RESET`` it rescales the snapshots of problems that are still adapting. Write it
-  together with ``RESET``.
+  A new ``INPUT_SHIFT`` applies to every solver pass issued after the write, even within
+  one update, so written without ``RESET`` it can leave an update of the beam half scaled
+  and rescales the snapshots of problems that are still adapting. Write it together with
+  ``RESET``, which holds the beam's snapshots until its problems restart.
   Auxiliary beams outside the solver's selection (the ``AUX_SEL`` taken at the beam's last
   restart, see Restarts) are forced to zero.
 * A snapshot from an invalid frame, or with a saturated main or selected auxiliary sample,
