@@ -222,3 +222,87 @@ found by reading the RTL and the results of the first release, and led to those 
      - A problem's later passes act only after its own pass 0 since reset.
      - ``unit-qrd`` (reset released at ten phases of the round), the solver checker in
        every top-level test
+
+Release review
+--------------
+
+Before release 1.0 the RTL was read against the interface specification by a reviewer who
+had not written it. The cases RR-1 to RR-9 come from that reading and from the tests
+written for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - RR-1
+     - After a re-sync or a reset, the first 15 valid frames of a timeline were analysed
+       from history RAMs that still held the old timeline's samples, or nothing since
+       reset. The stale data reached the saturation counts, the solver's snapshots and
+       the power meter, although the modem outputs held those frames back.
+     - high
+     - The analysis bank flags each history RAM written on the current timeline and reads
+       the others as zero, so samples before ``SYNC_TIME`` count as zero.
+     - ``unit-afb`` (first 16 frames of four timelines, generation checker), ``dp_resync``,
+       ``ctl_power``
+   * - RR-2
+     - A write of ``AUX_SEL`` without ``RESET`` changed the snapshot mask at once while
+       the solver kept the selection of its last restart, so rows were rotated against an
+       auxiliary beam that back-substitution then ignored, and wrong weights were posted
+       with no flag.
+     - high
+     - The snapshot unit latches each beam's selection on the same restart pulse as the
+       solver and masks with that copy.
+     - ``unit-snap``, ``adp_auxsel_hold`` (fails on the old RTL)
+   * - RR-3
+     - A re-sync fill frame that carried the tag of a calibration or mask commit's restart
+       frame restarted every adapting beam, against the specification.
+     - low
+     - The restart frame must be valid. A fill frame ends the run without a restart.
+     - ``unit-snap`` (fill frames through and before the restart tag)
+   * - RR-4
+     - The merge of a second calibration or mask commit with the first one's restart was
+       not stated in sample tags, and a second switch arriving in the cycle of the first
+       restart frame both restarted the beams and extended the run.
+     - medium
+     - A second commit merges when ``T2 <= T1 + 288`` in both builds, and the tie cycle
+       merges cleanly.
+     - ``unit-snap`` (switches at and one cycle past the bound)
+   * - RR-5
+     - ``SOLVER_STATUS.FAULT`` cleared at an adapt reset or auxiliary switch request, not
+       at the restart as specified.
+     - low
+     - The specification now states both clearing points. The RTL is unchanged.
+     - ``adp_fault``
+   * - RR-6
+     - A solution outside its formats, and a floor of zero with a zero diagonal, had no
+       stated outcome.
+     - medium
+     - Saturation at each format is specified, and a zero diagonal is held whatever the
+       floor. No test drives a solution past its limits.
+     - ``unit-qrd_bsub`` (floor of zero drawn, diagonals at the floor)
+   * - RR-7
+     - ``COMMIT`` and ``CANCEL`` read back every bit written, against the rule that
+       reserved bits read as zero, and a write waiting through the clearing sweep takes
+       one cycle more than the reset table said.
+     - low
+     - The specification names both exceptions. The RTL is unchanged.
+     - ``ctl_regs2``, ``dp_reset``
+   * - RR-8
+     - ``INPUT_SHIFT`` applies to every solver pass after the write, so a write without
+       ``RESET`` can split one update between two scalings.
+     - low
+     - None in the RTL. The specification tells firmware to write it with ``RESET``.
+     - not tested
+   * - RR-9
+     - Magic widths, port names without a destination, and unused ports (the canceller's
+       saturation input, the solver's skip event) went against the house rules.
+     - low
+     - Named widths in the packages, ports renamed by source and destination, unused
+       logic removed. The release input of the weight bank stays, because its flop is
+       watched by the ingress tests.
+     - ``make lint``, the unit tests of the units touched
