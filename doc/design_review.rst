@@ -277,7 +277,7 @@ written for it.
        at the restart as specified.
      - low
      - The specification now states both clearing points. The RTL is unchanged.
-     - ``adp_fault``
+     - ``adp_fault`` (cleared by an adapt reset). The clearing cycle is not tested.
    * - RR-6
      - A solution outside its formats, and a floor of zero with a zero diagonal, had no
        stated outcome.
@@ -291,7 +291,7 @@ written for it.
        one cycle more than the reset table said.
      - low
      - The specification names both exceptions. The RTL is unchanged.
-     - ``ctl_regs2``, ``dp_reset``
+     - ``ctl_regs2`` (read-back). A ``COMMIT`` write through the sweep is not tested.
    * - RR-8
      - ``INPUT_SHIFT`` applies to every solver pass after the write, so a write without
        ``RESET`` can split one update between two scalings.
