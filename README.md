@@ -185,3 +185,14 @@ technology mapping multiplies the netlist, and the machine has 23 GB for several
   because no test holds a lane in gaps for more than 65,535 cycles. Verilator gives package
   functions no points and never counts an `if` arm that ends in `return`, so the saturation
   arms of those functions (in the solver's back-substitution among them) are not measured.
+- Writes of `AUX_SEL` or `INPUT_SHIFT` without `RESET` are not clean. The canceller follows
+  a new `AUX_SEL` at the next frame while the solver keeps the selection of its last
+  restart, and a new `INPUT_SHIFT` applies to every solver pass after the write, so one
+  update can mix two scalings. The interface specification tells firmware to write both
+  with `RESET`.
+- The Newton-Raphson reciprocal of the back-substitution is biased low, by up to about 2.3
+  units in the last place of its 16-bit mantissa, so weights come out about 2.5e-5 small on
+  average. This is inside the 2^-13 the specification allows.
+- Not tested: a solution past the back-substitution's formats (its saturation is specified),
+  a `COMMIT` write that waits through the clearing sweep, and the cycle in which an adapt
+  reset clears `SOLVER_STATUS.FAULT`.
