@@ -23,7 +23,7 @@ endif
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS   := $(sort $(basename $(notdir $(wildcard dv/top/tests/*.cfg))))
 
-.PHONY: all lint elab test coverage unit top proto synth ram-check formal clean FORCE
+.PHONY: all lint elab test coverage unit top proto synth pnr ram-check formal clean FORCE
 
 CFG         ?= large
 TEST        ?= smoke
@@ -54,6 +54,12 @@ elab:
 # Unit synthesis and static timing of the large build (SYNTH_UNITS="a b" picks units)
 synth:
 	bash syn/synth.sh $(BUILD)/synth
+
+# Block layout of the small build on ASAP7 (PNR_BLOCKS="a b" picks blocks), then its report
+PNR_BUILD   ?= $(BUILD)/pnr
+pnr:
+	bash syn/pnr.sh $(PNR_BUILD)
+	$(PYTHON) syn/pnr_report.py $(PNR_BUILD)
 
 # RAM wrappers as flops and as macro tiles against the macro models, also run by synth
 ram-check:
