@@ -12,8 +12,10 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # Time the ports against a virtual clock that stands for the neighbouring block's
 # flops. Its latency is the insertion delay of a laid-out block's clock tree (about
 # 150 ps fast and 250 ps slow), so port paths are not charged this block's own tree.
+# It is given as source latency because the flow propagates every clock after CTS,
+# which drops the network latency of a virtual clock.
 create_clock -name clk_io -period $clock_period
-set_clock_latency $io_clock_latency [get_clocks clk_io]
+set_clock_latency -source $io_clock_latency [get_clocks clk_io]
 
 # Budget a fifth of the period to the neighbouring block on every port
 set data_inputs [all_inputs -no_clocks]
