@@ -69,15 +69,6 @@ while read -r name top rest; do
     failed=$((failed + 1))
     continue
   fi
-  # Give a netlist synthesized under older constraints the current ones, which
-  # synthesis only copies, instead of synthesizing it again
-  results=$dir/results/asap7/$name/base
-  if ! cmp -s syn/pnr/constraints.sdc "$results/1_2_yosys.sdc"; then
-    echo "pnr: $name takes the current constraints"
-    cp syn/pnr/constraints.sdc "$results/1_2_yosys.sdc"
-    rm -f "$results/1_synth.odb" "$results/1_synth.sdc"
-    flow synth > "$dir/synth.log" 2>&1 || { echo "pnr: $name FAILED to reload its netlist"; failed=$((failed + 1)); continue; }
-  fi
   stat=$dir/reports/asap7/$name/base/synth_stat.txt
   cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' "$stat" 2> /dev/null || true)
   if [ -z "$cells" ]; then
