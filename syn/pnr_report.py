@@ -64,7 +64,7 @@ def block_row(build, name):
     drc = int(read_metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     cells = read_synth_cells(reports / "synth_stat.txt")
     macros = int(read_metric(logs / "6_report.json", "finish__design__instance__count__macros"))
-    area = float(read_metric(logs / "6_report.json", "finish__design__instance__area"))
+    area = float(read_metric(logs / "6_report.json", "finish__design__die__area"))
     return {"cells": cells - macros, "macros": macros, "area": area, "drc": drc, **slack}
 
 
@@ -85,7 +85,7 @@ def main():
         return 1
 
     print(f"pnr_report: reading {len(blocks)} blocks in {build}")
-    header = f"{'block':<14} {'top':<16} {'parameters':<28} {'cells':>7} {'macros':>6} {'area um2':>9}" \
+    header = f"{'block':<14} {'top':<16} {'parameters':<28} {'cells':>7} {'macros':>6} {'die um2':>9}" \
         + "".join(f" {check:>9}" for check in CHECKS) + f" {'DRC':>5} {'unrouted':>8}  result"
     print(header)
     failed = 0

@@ -36,7 +36,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # Timing repair
-export HOLD_SLACK_MARGIN ?= 10
+# Over-repair hold by 60 ps because the output ports lost about 30 ps of fast-corner
+# hold slack between the repair after global routing and the extracted final timing.
+export HOLD_SLACK_MARGIN ?= 60
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
 

@@ -60,7 +60,8 @@ table of 30 deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a 
 `make test` on instrumented builds and fails below 90% of the RTL's lines or branches or
 on a cover point that is missed and not listed. `make proto` regenerates the prototype table,
 and `make synth` runs the RAM wrapper check (`make ram-check`) and the unit synthesis and
-timing. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
+timing. `make pnr` lays out the small build's blocks with the OpenROAD flow, which must be
+in `$FLOW_HOME`. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
 Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
 specification, the microarchitecture, the filter bank design, the design review and the
 verification plan. The C register header is `sw/dln_regs.h`.
@@ -109,6 +110,55 @@ an earlier run without that step.
 | qrd (without its cell array) | 47,127 | 468 ps |
 | qrd boundary and internal cells | 66,215 and 108,997 | 785 ps and 789 ps |
 
+### Layout
+
+`make pnr` takes the small build's blocks through the stock OpenROAD flow on ASAP7 at
+2170 ps, from one flow configuration and one SDC in `syn/pnr/`, with setup and hold
+checked at the slow (WC) and fast (BC) corners. The blocks and their parameters are
+listed in `syn/pnr/blocks.list`. A unit over 40,000 cells after synthesis is split into
+its sub-blocks or laid out at a reduced size. Every port is timed against a virtual clock
+whose source latency (200 ps) stands for a neighbouring block's clock tree, with input
+delays of 434 ps (maximum) and 108.5 ps (minimum) and output delays of 434 ps and 0 ps.
+You can pick blocks with `PNR_BLOCKS="snap power"` and set the build folder with
+`PNR_BUILD`. `syn/pnr_report.py` reads the flow's reports and prints the table below. It
+fails on a block whose reports are missing, on a line it cannot parse, and on a block
+with a DRC violation, an unrouted net or a negative slack.
+
+The blocks below were laid out once, with the hold repair margin at 10 ps. Slacks are in
+ps and cells exclude the macros.
+
+| Block | Top and parameters | Cells | Macros | Die area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| snap | dln_snap (N_USER=2, N_AUX=4) | 7,270 | 16 | 7,824 | 700.0 | 55.7 | 1170.0 | -21.7 | 0 | 0 |
+| ingress_lane | dln_ingress (N_ELEM=1) | 16,003 | 0 | 5,891 | 176.5 | 48.7 | 785.4 | -18.3 | 0 | 0 |
+
+Both blocks miss hold at the fast corner on output ports (by 21.7 ps on
+`snap_qrd_issue` and 18.3 ps on `ingress_wbank_time`), because the hold repair after
+global routing left only its 10 ps margin and the extracted final timing lost about
+30 ps more. The margin is now 60 ps, and the second attempt at both blocks had not
+finished when this table was written.
+
+The other blocks have not been laid out. The synthesized cell counts of those that were
+synthesized are as follows.
+
+| Block | Top and parameters | Cells after synthesis | Status |
+| --- | --- | --- | --- |
+| power | dln_power (N_USER=2) | 35,626 | not run |
+| sfb_skid | dln_sfb_skid | 13,209 | not run |
+| comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | not run |
+| wbank | dln_wbank (N_ELEM=8, N_USER=2, N_AUX=4) | 22,733 | not run |
+| afb_fft | dln_afb_fft | 27,335 | not run |
+| sfb_ifft | dln_ifft32 | 25,100 | not run |
+| sfb_ola | dln_sfb_ola | 45,560 | over 40,000 cells |
+| afb_branch | dln_afb_branch | 59,538 | over 40,000 cells |
+
+The synthesis overlap-add (`dln_sfb_ola`) and the analysis polyphase branch
+(`dln_afb_branch`) have no parameter and no sub-block to split them by, so they cannot be
+laid out until their RTL is split. The blocks qrd_forget, qrd_gain, cordic_rot,
+cordic_vec, qrd_bsub, canc_beam and cmac_sum were not synthesized or laid out. The
+solver's boundary and internal cells and its control, with the cell array, are not in
+the list, because only their parts fit under 40,000 cells.
+
 ## Known issues
 
 - Masking an element while a beam's canceller is converged lowers that beam's SINR by 17 to
@@ -137,7 +187,8 @@ an earlier run without that step.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- Not built yet: layout (`make pnr`) and the gate-level run. `make coverage` is not part of
+- Not built yet: the gate-level run, and the layout of most blocks (`make pnr`, see
+  Layout). `make coverage` is not part of
   CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
   gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
   point hit, and no complete run has been made since. Verilator gives package functions no
