@@ -131,8 +131,10 @@ ps and cells exclude the macros.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | snap | dln_snap (N_USER=2, N_AUX=4) | 7,270 | 16 | 7,824 | 700.0 | 55.7 | 1170.0 | -21.7 | 0 | 0 |
 | ingress_lane | dln_ingress (N_ELEM=1) | 16,003 | 0 | 5,891 | 176.5 | 48.7 | 785.4 | -18.3 | 0 | 0 |
+| qrd_forget | dln_qrd_forget | 1,386 | 0 | 657 | 1061.3 | 64.7 | 1329.4 | 1.6 | 0 | 0 |
 
-Both blocks miss hold at the fast corner on output ports (by 21.7 ps on
+The forgetting-factor stage of the solver (qrd_forget) meets every check. The snapshot
+scheduler and the ingress lane miss hold at the fast corner on output ports (by 21.7 ps on
 `snap_qrd_issue` and 18.3 ps on `ingress_wbank_time`), because the hold repair after
 global routing left only its 10 ps margin and the extracted final timing lost about
 30 ps more. The margin is now 60 ps, and the second attempt at both blocks had not
@@ -154,8 +156,8 @@ synthesized are as follows.
 
 The synthesis overlap-add (`dln_sfb_ola`) and the analysis polyphase branch
 (`dln_afb_branch`) have no parameter and no sub-block to split them by, so they cannot be
-laid out until their RTL is split. The blocks qrd_forget, qrd_gain, cordic_rot,
-cordic_vec, qrd_bsub, canc_beam and cmac_sum were not synthesized or laid out. The
+laid out until their RTL is split. The blocks qrd_gain, cordic_rot, cordic_vec,
+qrd_bsub, canc_beam and cmac_sum were not synthesized or laid out. The
 solver's boundary and internal cells and its control, with the cell array, are not in
 the list, because only their parts fit under 40,000 cells.
 
