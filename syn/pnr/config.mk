@@ -12,6 +12,8 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))constraints.sdc
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
+# Skip the generic ABC pass inside synth, because the flow maps with its own
+# liberty ABC pass afterwards.
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
