@@ -38,9 +38,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # Timing repair
-# Over-repair hold by 60 ps because the output ports lost about 30 ps of fast-corner
+# Over-repair hold by 35 ps because the output ports lost about 30 ps of fast-corner
 # hold slack between the repair after global routing and the extracted final timing.
-export HOLD_SLACK_MARGIN ?= 60
+# A 60 ps margin ran the hold repair of snap into its buffer limit.
+export HOLD_SLACK_MARGIN ?= 35
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
 
