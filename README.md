@@ -124,21 +124,25 @@ You can pick blocks with `PNR_BLOCKS="snap power"` and set the build folder with
 fails on a block whose reports are missing, on a line it cannot parse, and on a block
 with a DRC violation, an unrouted net or a negative slack.
 
-The blocks below were laid out once, with the hold repair margin at 10 ps. Slacks are in
-ps and cells exclude the macros.
+Slacks are in ps and cells exclude the macros. The hold repair margin was 10 ps for
+snap, ingress_lane and qrd_forget, and 60 ps for qrd_gain.
 
 | Block | Top and parameters | Cells | Macros | Die area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | snap | dln_snap (N_USER=2, N_AUX=4) | 7,270 | 16 | 7,824 | 700.0 | 55.7 | 1170.0 | -21.7 | 0 | 0 |
 | ingress_lane | dln_ingress (N_ELEM=1) | 16,003 | 0 | 5,891 | 176.5 | 48.7 | 785.4 | -18.3 | 0 | 0 |
 | qrd_forget | dln_qrd_forget | 1,386 | 0 | 657 | 1061.3 | 64.7 | 1329.4 | 1.6 | 0 | 0 |
+| qrd_gain | dln_qrd_gain (WIDTH=32, INVERSE=1) | 2,084 | 0 | 1,092 | 701.1 | 122.4 | 1157.4 | 49.2 | 0 | 0 |
 
-The forgetting-factor stage of the solver (qrd_forget) meets every check. The snapshot
-scheduler and the ingress lane miss hold at the fast corner on output ports (by 21.7 ps on
-`snap_qrd_issue` and 18.3 ps on `ingress_wbank_time`), because the hold repair after
-global routing left only its 10 ps margin and the extracted final timing lost about
-30 ps more. The margin is now 60 ps, and the second attempt at both blocks had not
-finished when this table was written.
+The solver's forgetting-factor stage (qrd_forget) and gain stage (qrd_gain) meet every
+check. The snapshot scheduler and the ingress lane miss hold at the fast corner on output
+ports (by 21.7 ps on `snap_qrd_issue` and 18.3 ps on `ingress_wbank_time`), because the
+hold repair after global routing left only its 10 ps margin and the extracted final
+timing lost about 30 ps more. A second attempt at snap with a 60 ps margin stopped in
+clock tree synthesis, where the hold repair reached its buffer limit with 2,133 failing
+endpoints, so the figures above are the best for snap. The margin is now 35 ps. The
+second attempt at ingress_lane and a first run of sfb_skid, both with that margin, had
+not finished when this table was written.
 
 The other blocks have not been laid out. The synthesized cell counts of those that were
 synthesized are as follows.
@@ -146,7 +150,7 @@ synthesized are as follows.
 | Block | Top and parameters | Cells after synthesis | Status |
 | --- | --- | --- | --- |
 | power | dln_power (N_USER=2) | 35,626 | not run |
-| sfb_skid | dln_sfb_skid | 13,209 | not run |
+| sfb_skid | dln_sfb_skid | 13,209 | running |
 | comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | not run |
 | wbank | dln_wbank (N_ELEM=8, N_USER=2, N_AUX=4) | 22,733 | not run |
 | afb_fft | dln_afb_fft | 27,335 | not run |
@@ -156,8 +160,8 @@ synthesized are as follows.
 
 The synthesis overlap-add (`dln_sfb_ola`) and the analysis polyphase branch
 (`dln_afb_branch`) have no parameter and no sub-block to split them by, so they cannot be
-laid out until their RTL is split. The blocks qrd_gain, cordic_rot, cordic_vec,
-qrd_bsub, canc_beam and cmac_sum were not synthesized or laid out. The
+laid out until their RTL is split. The blocks cordic_rot, cordic_vec, qrd_bsub,
+canc_beam and cmac_sum were not synthesized or laid out. The
 solver's boundary and internal cells and its control, with the cell array, are not in
 the list, because only their parts fit under 40,000 cells.
 
