@@ -139,8 +139,8 @@ check. The snapshot scheduler and the ingress lane miss hold at the fast corner 
 ports (by 21.7 ps on `snap_qrd_issue` and 18.3 ps on `ingress_wbank_time`), because the
 hold repair after global routing left only its 10 ps margin and the extracted final
 timing lost about 30 ps more. A second attempt at snap with a 60 ps margin stopped in
-clock tree synthesis, where the hold repair reached its buffer limit with 2,133 failing
-endpoints, so the figures above are the best for snap. The margin is now 35 ps. The
+clock tree synthesis, where the hold repair reached its buffer limit with 2,133 endpoints under
+the margin, so the figures above are the best for snap. The margin is now 35 ps. The
 second attempt at ingress_lane and a first run of sfb_skid, both with that margin, had
 not finished when this table was written.
 
