@@ -70,7 +70,8 @@ timing. `make gates` takes the small build's synthesized netlist to gate level. 
 which need the RTL hierarchy. It then starts every flop at X in Icarus with the ASAP7 cell
 models, holds `rst_ni` low for 8 cycles and checks every control output of the reset table
 in the interface specification for 200 cycles after the release. It also compares them
-with the table's values during reset and the clearing sweep. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
+with the table's values during reset and the clearing sweep. `make pnr` lays out the small
+build's blocks with the OpenROAD flow, which must be in `$FLOW_HOME`. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
 Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
 specification, the microarchitecture, the filter bank design, the design review and the
 verification plan. The C register header is `sw/dln_regs.h`.
@@ -149,6 +150,61 @@ technology mapping multiplies the netlist, and the machine has 23 GB for several
 | qrd internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
 | synthesis channel (sfb_chan) | 2 | 58,272 | 16 | 222 ps |
 
+### Layout
+
+`make pnr` takes the small build's blocks through the stock OpenROAD flow on ASAP7 at
+2170 ps, from one flow configuration and one SDC in `syn/pnr/`, with setup and hold
+checked at the slow (WC) and fast (BC) corners. The blocks and their parameters are
+listed in `syn/pnr/blocks.list`. A unit over 40,000 cells after synthesis is split into
+its sub-blocks or laid out at a reduced size. Every port is timed against a virtual clock
+whose source latency (200 ps) stands for a neighbouring block's clock tree, with input
+delays of 434 ps (maximum) and 108.5 ps (minimum) and output delays of 434 ps and 0 ps.
+You can pick blocks with `PNR_BLOCKS="snap power"` and set the build folder with
+`PNR_BUILD`. `syn/pnr_report.py` reads the flow's reports and prints the table below. It
+fails on a block whose reports are missing, on a line it cannot parse, and on a block
+with a DRC violation, an unrouted net or a negative slack.
+
+Slacks are in ps and cells exclude the macros. The hold repair margin was 10 ps for
+snap, ingress_lane and qrd_forget, and 60 ps for qrd_gain.
+
+| Block | Top and parameters | Cells | Macros | Die area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| snap | dln_snap (N_USER=2, N_AUX=4) | 7,270 | 16 | 7,824 | 700.0 | 55.7 | 1170.0 | -21.7 | 0 | 0 |
+| ingress_lane | dln_ingress (N_ELEM=1) | 16,003 | 0 | 5,891 | 176.5 | 48.7 | 785.4 | -18.3 | 0 | 0 |
+| qrd_forget | dln_qrd_forget | 1,386 | 0 | 657 | 1061.3 | 64.7 | 1329.4 | 1.6 | 0 | 0 |
+| qrd_gain | dln_qrd_gain (WIDTH=32, INVERSE=1) | 2,084 | 0 | 1,092 | 701.1 | 122.4 | 1157.4 | 49.2 | 0 | 0 |
+
+The solver's forgetting-factor stage (qrd_forget) and gain stage (qrd_gain) meet every
+check. The snapshot scheduler and the ingress lane miss hold at the fast corner on output
+ports (by 21.7 ps on `snap_qrd_issue` and 18.3 ps on `ingress_wbank_time`), because the
+hold repair after global routing left only its 10 ps margin and the extracted final
+timing lost about 30 ps more. A second attempt at snap with a 60 ps margin stopped in
+clock tree synthesis, where the hold repair reached its buffer limit with 2,133 endpoints under
+the margin, so the figures above are the best for snap. The margin is now 35 ps. The
+second attempt at ingress_lane and a first run of sfb_skid, both with that margin, had
+not finished when this table was written.
+
+The other blocks have not been laid out. The synthesized cell counts of those that were
+synthesized are as follows.
+
+| Block | Top and parameters | Cells after synthesis | Status |
+| --- | --- | --- | --- |
+| power | dln_power (N_USER=2) | 35,626 | not run |
+| sfb_skid | dln_sfb_skid | 13,209 | running |
+| comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | not run |
+| wbank | dln_wbank (N_ELEM=8, N_USER=2, N_AUX=4) | 22,733 | not run |
+| afb_fft | dln_afb_fft | 27,335 | not run |
+| sfb_ifft | dln_ifft32 | 25,100 | not run |
+| sfb_ola | dln_sfb_ola | 45,560 | over 40,000 cells |
+| afb_branch | dln_afb_branch | 59,538 | over 40,000 cells |
+
+The synthesis overlap-add (`dln_sfb_ola`) and the analysis polyphase branch
+(`dln_afb_branch`) have no parameter and no sub-block to split them by, so they cannot be
+laid out until their RTL is split. The blocks cordic_rot, cordic_vec, qrd_bsub,
+canc_beam and cmac_sum were not synthesized or laid out. The
+solver's boundary and internal cells and its control, with the cell array, are not in
+the list, because only their parts fit under 40,000 cells.
+
 ## Known issues
 
 - Masking an element while a beam's canceller is converged lowers that beam's SINR by 17 to
@@ -179,7 +235,8 @@ technology mapping multiplies the netlist, and the machine has 23 GB for several
   Icarus needed 1.1 GB to compile 100,000 cells with the ASAP7 cell models, which is about
   24 GB for the whole block. So neither `dp_smoke` nor the reset from unknown state has
   passed on a synthesized netlist yet.
-- Not built yet: layout (`make pnr`). The analysis and synthesis unit tests
+- The layout of most blocks has not been run (`make pnr`, see Layout). The analysis and
+  synthesis unit tests
   run the large build only.
 - Coverage misses one reachable branch, the saturation of the ingress gap-run counter,
   because no test holds a lane in gaps for more than 65,535 cycles. Verilator gives package
