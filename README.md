@@ -181,8 +181,9 @@ hold repair after global routing left only its 10 ps margin and the extracted fi
 timing lost about 30 ps more. A second attempt at snap with a 60 ps margin stopped in
 clock tree synthesis, where the hold repair reached its buffer limit with 2,133 endpoints under
 the margin, so the figures above are the best for snap. The margin is now 35 ps. The
-second attempt at ingress_lane and a first run of sfb_skid, both with that margin, had
-not finished when this table was written.
+second attempt at ingress_lane and a first run of sfb_skid, both with that margin, were
+stopped before routing (ingress_lane in global placement, sfb_skid in floorplan), so the
+ingress_lane figures above are its best.
 
 The other blocks have not been laid out. The synthesized cell counts of those that were
 synthesized are as follows.
@@ -190,7 +191,7 @@ synthesized are as follows.
 | Block | Top and parameters | Cells after synthesis | Status |
 | --- | --- | --- | --- |
 | power | dln_power (N_USER=2) | 35,626 | not run |
-| sfb_skid | dln_sfb_skid | 13,209 | running |
+| sfb_skid | dln_sfb_skid | 13,209 | stopped before routing |
 | comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | not run |
 | wbank | dln_wbank (N_ELEM=8, N_USER=2, N_AUX=4) | 22,733 | not run |
 | afb_fft | dln_afb_fft | 27,335 | not run |
