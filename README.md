@@ -236,9 +236,13 @@ the list, because only their parts fit under 40,000 cells.
   Icarus needed 1.1 GB to compile 100,000 cells with the ASAP7 cell models, which is about
   24 GB for the whole block. So neither `dp_smoke` nor the reset from unknown state has
   passed on a synthesized netlist yet.
-- The layout of most blocks has not been run (`make pnr`, see Layout). The analysis and
-  synthesis unit tests
-  run the large build only.
+- Layout (`make pnr`, see Layout) is complete for two small solver blocks only. The
+  snapshot scheduler and the ingress lane route cleanly and meet setup but miss hold at
+  the fast corner by 21.7 ps and 18.3 ps on output ports, after two attempts each. The
+  analysis polyphase branch (59,538 cells) and the synthesis overlap-add (45,560 cells)
+  are over the 40,000-cell limit and must be split in the RTL before they can be laid
+  out, and the other blocks have not been run.
+- The analysis and synthesis unit tests run the large build only.
 - Coverage misses one reachable branch, the saturation of the ingress gap-run counter,
   because no test holds a lane in gaps for more than 65,535 cycles. Verilator gives package
   functions no points and never counts an `if` arm that ends in `return`, so the saturation
