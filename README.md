@@ -238,7 +238,8 @@ the list, because only their parts fit under 40,000 cells.
   passed on a synthesized netlist yet.
 - Layout (`make pnr`, see Layout) is complete for two small solver blocks only. The
   snapshot scheduler and the ingress lane route cleanly and meet setup but miss hold at
-  the fast corner by 21.7 ps and 18.3 ps on output ports, after two attempts each. The
+  the fast corner by 21.7 ps and 18.3 ps on output ports (snap after two attempts, the
+  ingress lane after one, its second stopped before routing). The
   analysis polyphase branch (59,538 cells) and the synthesis overlap-add (45,560 cells)
   are over the 40,000-cell limit and must be split in the RTL before they can be laid
   out, and the other blocks have not been run.
