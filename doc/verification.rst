@@ -682,16 +682,16 @@ The two ``adp_mask`` tests failed as listed known issues and contribute no data.
      - Result
    * - RTL line points
      - 90% or more
-     - 594 of 594 (100.0%)
+     - 599 of 599 (100.0%)
    * - RTL branch points
      - 90% or more
-     - 484 of 485 (99.8%)
+     - 498 of 499 (99.8%)
    * - Points excluded by 12 rules
      - every one with a reason
      - 22
    * - Cover points hit
      - every one, or listed
-     - 52 of 52, none listed
+     - 56 of 56, none listed
 
 The one branch that no test reaches is the saturation of the ingress gap-run counter (the
 missing ``else`` of ``if (!gap_run_next[RUN_W])`` in ``dln_ingress_lane.sv``). It needs a

@@ -99,8 +99,8 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | Dip before the first post after a calibration commit that changes every phase, and SINR after it, below the optimum | within 3 dB after 256 updates | dip 16.6 to 20.5 dB, then 0.7 to 0.9 dB (full band), 1.5 to 1.9 dB (in band) | dip 17.8 to 19.4 dB, then 0.2 to 0.4 dB | `make top TEST=adp_calrestart` |
 | Dip before the first post after an element mask with the auxiliary weights unchanged, and SINR after it, below the optimum for the masked array | within 3 dB after 256 updates | dip 17.0 to 21.9 dB, then 3.3 to 4.1 dB (in band), missed | dip 24.9 to 27.5 dB, then 4.8 to 5.0 dB (in band), missed | `make top TEST=adp_mask` |
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
-| RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 594 of 594 line points (100.0%), 484 of 485 branch points (99.8%) | merged into the same figure | `make coverage` |
-| Cover points of the test plan hit | every one, or listed with a reason | 52 of 52, none listed | merged into the same figure | `make coverage` |
+| RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 599 of 599 line points (100.0%), 498 of 499 branch points (99.8%) | merged into the same figure | `make coverage` |
+| Cover points of the test plan hit | every one, or listed with a reason | 56 of 56, none listed | merged into the same figure | `make coverage` |
 | Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.003 and +0.005 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
 | Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +125 ps (worst unit, sfb) | +222 ps (whole block) | `make synth` |
 | Formal proofs | every property proved | 10 of 10 tasks, all unbounded | sizes of the proofs | `make formal` |
