@@ -60,13 +60,15 @@ synth:
 ram-check:
 	JOBS=$(JOBS) bash syn/ram_check.sh $(BUILD)/ram-check
 
-# Gate-level runs of the small build's netlist: one top-level test and a reset from X
+# Gate-level runs of the small build's netlist: one top-level test and a reset from X,
+# with the repeated arithmetic parts in GATES_RTL simulated from their RTL
 GATES_UNIT  ?= top_small_hier
 GATES_TEST  ?= dp_smoke
+GATES_RTL   ?= afb_branch afb_fft cmac_small qrd_icell
 
 .PHONY: gates
 gates:
-	JOBS=$(JOBS) GATES_UNIT=$(GATES_UNIT) GATES_TEST=$(GATES_TEST) \
+	JOBS=$(JOBS) GATES_UNIT=$(GATES_UNIT) GATES_TEST=$(GATES_TEST) GATES_RTL="$(GATES_RTL)" \
 	  bash syn/gates.sh $(BUILD)/synth $(BUILD)/gates
 
 # Unit testbench: dv/unit/<name>/files.f, optional prep.py before and check.py after the run

@@ -128,7 +128,7 @@ technology mapping multiplies the netlist, and the machine has 23 GB for several
 
 | Small build | Instances | Cells | Macros | Worst setup slack |
 | --- | --- | --- | --- | --- |
-| whole block, timed whole | 1 | 2,227,391 | 141 | 222 ps |
+| whole block, timed whole | 1 | 2,231,329 | 141 | 222 ps |
 | analysis branch (afb_branch) | 8 | 39,001 | 0 | 238 ps |
 | analysis FFT (afb_fft) | 8 | 20,928 | 0 | 175 ps |
 | comb control, timed with its 12 beam sums (comb_small) | 1 | 9,611 | 0 | 532 ps |
