@@ -556,6 +556,40 @@ A full run of the table took 21 minutes of wall time and 67 minutes of CPU time 
 8-core machine shared with other jobs (load average about 15), against a target of 15
 minutes. It has not been timed on an idle machine.
 
+Gate-level runs
+---------------
+
+``make gates`` simulates the small build's synthesized netlist (``make synth
+SYNTH_UNITS=top_small_hier``). The netlist is too large for either simulator in the
+machine's memory when it is taken whole, so the repeated arithmetic parts named in
+``GATES_RTL`` (by default ``afb_branch``, ``afb_fft``, ``cmac_small`` and ``qrd_icell``) are
+simulated from their RTL in the netlist's black boxes. Everything else is simulated at gate
+level: the ingress, the analysis bank's control and history, the beamformer control, the
+weight bank with the register file, loader and commit controller, the snapshot unit, the
+solver control and boundary cell, the canceller, the power meter, and the synthesis bank
+with its channels and skid buffers. Set ``GATES_RTL=`` to simulate the whole netlist.
+
+Because the black-box instances in the netlist carry no parameters, ``syn/gates_params.py``
+elaborates the small build with slang and finds the parameters that it gives every
+instance of each RTL part. Every instance in one parent must have the same parameters and
+port types. The values that differ from the module's defaults (``N_TERM`` of 8 on the beam
+sums) are put on the instances, and the module is elaborated again with them and compared
+with the build, local parameters and ports included. Any mismatch, or an instance count
+that differs from the netlist's, stops the run. Icarus also fails the run on a port whose
+width differs between the netlist and an RTL part.
+
+The reset run starts every flop and RAM bit at X in Icarus, with the ASAP7 cell models of
+the platform and the RTL parts translated by Yosys (``read_slang`` and ``proc``, with no
+cell mapping). It holds ``rst_ni`` low for 8 cycles with every input idle, checks every
+control output against the reset table of the interface specification during reset and
+the clearing sweep, and requires every control output to be known for the 200 cycles after
+the release. The top-level test (``GATES_TEST``, by default ``dp_smoke``) runs on
+``tb_top`` in Verilator, built with ``DLN_GATES`` and without the bound checkers, after
+Yosys has flattened the cells' Liberty functions into the netlist. Each tool is capped at
+``GATES_MEM_GB`` (10 GB by default).
+
+RESULTS_TABLE
+
 Planned cases
 -------------
 

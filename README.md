@@ -60,12 +60,14 @@ table of 30 deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a 
 `make test` on instrumented builds and fails below 90% of the RTL's lines or branches or
 on a cover point that is missed and not listed. `make proto` regenerates the prototype table,
 and `make synth` runs the RAM wrapper check (`make ram-check`) and the unit synthesis and
-timing. `make gates` takes the small build's synthesized netlist to gate level. It runs
-`dp_smoke` on `tb_top` in Verilator, built with `DLN_GATES` and without the bound checkers,
-which need the RTL hierarchy. It then starts every flop at X in Icarus with the ASAP7 cell
-models, holds `rst_ni` low for 8 cycles and checks every control output of the reset table
-in the interface specification for 200 cycles after the release. It also compares them
-with the table's values during reset and the clearing sweep. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
+timing. `make gates` takes the small build's synthesized netlist to gate level, with the
+repeated arithmetic parts named in `GATES_RTL` simulated from their RTL (see the synthesis
+section). It first starts every flop at X in Icarus with the ASAP7 cell models, holds
+`rst_ni` low for 8 cycles and checks every control output of the reset table in the
+interface specification for 200 cycles after the release. It also compares them with the
+table's values during reset and the clearing sweep. It then runs `dp_smoke` on `tb_top` in
+Verilator, built with `DLN_GATES` and without the bound checkers, which need the RTL
+hierarchy. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
 Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
 specification, the microarchitecture, the filter bank design, the design review and the
 verification plan. The C register header is `sw/dln_regs.h`.
@@ -135,6 +137,33 @@ technology mapping multiplies the netlist, and the machine has 23 GB for several
 | beam sum of 8 terms (cmac_small) | 12 | 40,905 | 0 | 224 ps |
 | qrd internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
 | synthesis channel (sfb_chan) | 2 | 58,272 | 16 | 222 ps |
+
+`make gates` simulates this netlist. Taken whole it fits neither simulator in 10 GB, so the
+four repeated arithmetic parts in `GATES_RTL` are simulated from their RTL inside the
+netlist's black boxes, with the parameters that the small build gives them (checked
+against the build with slang, and `N_TERM` of 8 put back on the beam sums). The rest of
+the block stays at gate level: the ingress, the analysis bank's control and history, the
+beamformer control, the weight bank with the register file, loader and commit controller,
+the snapshot unit, the solver control and boundary cell, the canceller, the power meter,
+and the synthesis bank with its channels and skid buffers. Set `GATES_RTL=` to simulate
+the whole netlist.
+
+| Part | Instances | Cells each | Simulated as |
+| --- | --- | --- | --- |
+| block outside the repeated parts (dln_top) | 1 | 698,894 | gates |
+| comb control (comb_small) | 1 | 9,611 | gates |
+| synthesis channel (sfb_chan) | 2 | 58,272 | gates |
+| analysis branch (afb_branch) | 8 | 39,001 | RTL |
+| analysis FFT (afb_fft) | 8 | 20,928 | RTL |
+| beam sum of 8 terms (cmac_small) | 12 | 40,905 | RTL |
+| qrd internal cell (qrd_icell) | 4 | 108,997 | RTL |
+
+In all, 825,049 cells are simulated at gate level and 1,406,280 cells' worth from RTL.
+
+| Gate-level run | Simulator | Result | Build | Run |
+| --- | --- | --- | --- | --- |
+| Reset from X, 8 cycles in reset and 200 after | Icarus 13 | passed, 3,933 checks, 0 errors | 385 s, 9.1 GB | 245 s, 3.5 GB |
+| `dp_smoke`, seed 1 | Verilator 5.052 | DPSMOKE_RESULT | DPSMOKE_BUILD | not run |
 
 ## Known issues
 
