@@ -588,7 +588,34 @@ the release. The top-level test (``GATES_TEST``, by default ``dp_smoke``) runs o
 Yosys has flattened the cells' Liberty functions into the netlist. Each tool is capped at
 ``GATES_MEM_GB`` (10 GB by default).
 
-RESULTS_TABLE
+With the default ``GATES_RTL``, 825,049 cells are simulated at gate level. They are the
+698,894 cells of the block outside the repeated parts, the 9,611 of the beamformer
+control and two synthesis channels of 58,272. The RTL parts stand for 1,406,280 cells:
+eight analysis branches of 39,001, eight analysis FFTs of 20,928, twelve beam sums of
+40,905 and four internal cells of 108,997.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Simulator
+     - Result
+     - Build
+     - Run time and memory
+   * - Reset from X
+     - Icarus 13
+     - Passed, 3,933 checks, 0 errors
+     - 385 s, 9.1 GB
+     - 245 s, 3.5 GB
+   * - ``dp_smoke``, seed 1
+     - Verilator 5.052
+     - Not built, Verilator stopped at the 10 GB cap
+     - Stopped after 513 s
+     - Not run
+
+The gate-level ``dp_smoke`` is listed as a known issue, and ``make gates`` fails until it
+passes. The whole netlist was not run in Icarus, because at the rate measured on the mixed
+one its compile would need about 24 GB.
 
 Planned cases
 -------------

@@ -13,6 +13,7 @@ rtl_units=" ${GATES_RTL-afb_branch afb_fft cmac_small qrd_icell} "
 mem_kb=$((${GATES_MEM_GB:-10} * 1024 * 1024))
 rm -rf "$out"
 mkdir -p "$out/netlist" "$out/rtl"
+: > "$out/params.txt"
 
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -39,7 +40,8 @@ gate_units() {
   echo "gate $1"
 }
 
-# Check the tools, the netlists and the parts named for RTL
+# Check the tools, the netlists and the parts named for RTL. Every tool below is capped at
+# GATES_MEM_GB, because the machine is shared.
 for tool in yosys verilator iverilog vvp slang python3; do
   command -v "$tool" > /dev/null || { echo "gates: $tool is not available"; exit 1; }
 done

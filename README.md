@@ -163,7 +163,7 @@ In all, 825,049 cells are simulated at gate level and 1,406,280 cells' worth fro
 | Gate-level run | Simulator | Result | Build | Run |
 | --- | --- | --- | --- | --- |
 | Reset from X, 8 cycles in reset and 200 after | Icarus 13 | passed, 3,933 checks, 0 errors | 385 s, 9.1 GB | 245 s, 3.5 GB |
-| `dp_smoke`, seed 1 | Verilator 5.052 | DPSMOKE_RESULT | DPSMOKE_BUILD | not run |
+| `dp_smoke`, seed 1 | Verilator 5.052 | not built, Verilator stopped at the 10 GB cap | stopped after 513 s | not run |
 
 ## Known issues
 
@@ -187,14 +187,16 @@ In all, 825,049 cells are simulated at gate level and 1,406,280 cells' worth fro
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- `make gates` fails on the small build, because neither simulator can build its netlist
-  on a machine with 23 GB shared by several runs. Yosys, flattening the cell functions into
-  the netlist for Verilator, stopped at its 10 GB cap (`GATES_MEM_GB`), and Icarus was
-  stopped when the machine ran out of memory at 8.5 GB. In separate trials, Verilator had
-  passed 6 GB in ten minutes on the beamformer (about 510,000 cells) without finishing, and
-  Icarus needed 1.1 GB to compile 100,000 cells with the ASAP7 cell models, which is about
-  24 GB for the whole block. So neither `dp_smoke` nor the reset from unknown state has
-  passed on a synthesized netlist yet.
+- `make gates` fails on the small build, because `dp_smoke` has not passed at gate level.
+  The reset from X passes in Icarus with the repeated arithmetic parts from RTL, but the
+  same mixed netlist (825,049 cells at gate level) does not build in Verilator within its
+  10 GB cap (`GATES_MEM_GB`). Yosys flattened the cell functions in 358 s and 8.6 GB, and
+  Verilator then ran out of memory at the cap after 513 s, before the C++ build. In a
+  separate trial on one qrd internal cell (108,997 cells), Verilator needed 1.6 GB before
+  the C++ build, and the C++ build of an analysis FFT (20,928 cells) took 206 s on two
+  jobs, so the mixed netlist would need about 12 GB and over two hours.
+  The whole netlist was not tried in Icarus, because the mixed one took 9.1 GB to compile
+  and the whole one, at the same rate, would take about 24 GB.
 - Not built yet: layout (`make pnr`). `make coverage` is not part of
   CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
   gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
