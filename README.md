@@ -138,8 +138,8 @@ technology mapping multiplies the netlist, and the machine has 23 GB for several
 | qrd internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
 | synthesis channel (sfb_chan) | 2 | 58,272 | 16 | 222 ps |
 
-`make gates` simulates this netlist. Taken whole it fits neither simulator in 10 GB, so the
-four repeated arithmetic parts in `GATES_RTL` are simulated from their RTL inside the
+`make gates` simulates this netlist. Taken whole it would fit neither simulator in 10 GB, so
+the four repeated arithmetic parts in `GATES_RTL` are simulated from their RTL inside the
 netlist's black boxes, with the parameters that the small build gives them (checked
 against the build with slang, and `N_TERM` of 8 put back on the beam sums). The rest of
 the block stays at gate level: the ingress, the analysis bank's control and history, the
