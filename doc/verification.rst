@@ -571,6 +571,67 @@ A full run of the table took 21 minutes of wall time and 67 minutes of CPU time 
 8-core machine shared with other jobs (load average about 15), against a target of 15
 minutes. It has not been timed on an idle machine.
 
+Gate-level runs
+---------------
+
+``make gates`` simulates the small build's synthesized netlist (``make synth
+SYNTH_UNITS=top_small_hier``). The netlist is too large for either simulator in the
+machine's memory when it is taken whole, so the repeated arithmetic parts named in
+``GATES_RTL`` (by default ``afb_branch``, ``afb_fft``, ``cmac_small`` and ``qrd_icell``) are
+simulated from their RTL in the netlist's black boxes. Everything else is simulated at gate
+level: the ingress, the analysis bank's control and history, the beamformer control, the
+weight bank with the register file, loader and commit controller, the snapshot unit, the
+solver control and boundary cell, the canceller, the power meter, and the synthesis bank
+with its channels and skid buffers. Set ``GATES_RTL=`` to simulate the whole netlist.
+
+Because the black-box instances in the netlist carry no parameters, ``syn/gates_params.py``
+elaborates the small build with slang and finds the parameters that it gives every
+instance of each RTL part. Every instance in one parent must have the same parameters and
+port types. The values that differ from the module's defaults (``N_TERM`` of 8 on the beam
+sums) are put on the instances, and the module is elaborated again with them and compared
+with the build, local parameters and ports included. Any mismatch, or an instance count
+that differs from the netlist's, stops the run. Icarus also fails the run on a port whose
+width differs between the netlist and an RTL part.
+
+The reset run starts every flop and RAM bit at X in Icarus, with the ASAP7 cell models of
+the platform and the RTL parts translated by Yosys (``read_slang`` and ``proc``, with no
+cell mapping). It holds ``rst_ni`` low for 8 cycles with every input idle, checks every
+control output against the reset table of the interface specification during reset and
+the clearing sweep, and requires every control output to be known for the 200 cycles after
+the release. The top-level test (``GATES_TEST``, by default ``dp_smoke``) runs on
+``tb_top`` in Verilator, built with ``DLN_GATES`` and without the bound checkers, after
+Yosys has flattened the cells' Liberty functions into the netlist. Each tool is capped at
+``GATES_MEM_GB`` (10 GB by default).
+
+With the default ``GATES_RTL``, 825,049 cells are simulated at gate level. They are the
+698,894 cells of the block outside the repeated parts, the 9,611 of the beamformer
+control and two synthesis channels of 58,272. The RTL parts stand for 1,406,280 cells:
+eight analysis branches of 39,001, eight analysis FFTs of 20,928, twelve beam sums of
+40,905 and four internal cells of 108,997.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Simulator
+     - Result
+     - Build
+     - Run time and memory
+   * - Reset from X
+     - Icarus 13
+     - Passed, 3,933 checks, 0 errors
+     - 385 s, 9.1 GB
+     - 245 s, 3.5 GB
+   * - ``dp_smoke``, seed 1
+     - Verilator 5.052
+     - Not built, Verilator stopped at the 10 GB cap
+     - Stopped after 513 s
+     - Not run
+
+The gate-level ``dp_smoke`` is listed as a known issue, and ``make gates`` fails until it
+passes. The whole netlist was not run in Icarus, because at the rate measured on the mixed
+one its compile would need about 24 GB.
+
 Planned cases
 -------------
 

@@ -65,13 +65,15 @@ commit controller, AXI loader and issue schedule (all unbounded). `make mutants`
 table of 30 deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a copy of
 `rtl/` against the test that must catch it. `make proto` regenerates the prototype table,
 and `make synth` runs the RAM wrapper check (`make ram-check`) and the unit synthesis and
-timing. `make gates` takes the small build's synthesized netlist to gate level. It runs
-`dp_smoke` on `tb_top` in Verilator, built with `DLN_GATES` and without the bound checkers,
-which need the RTL hierarchy. It then starts every flop at X in Icarus with the ASAP7 cell
-models, holds `rst_ni` low for 8 cycles and checks every control output of the reset table
-in the interface specification for 200 cycles after the release. It also compares them
-with the table's values during reset and the clearing sweep. `make pnr` lays out the small
-build's blocks with the OpenROAD flow, which must be in `$FLOW_HOME`. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
+timing. `make gates` takes the small build's synthesized netlist to gate level, with the
+repeated arithmetic parts named in `GATES_RTL` simulated from their RTL (see the synthesis
+section). It first starts every flop at X in Icarus with the ASAP7 cell models, holds
+`rst_ni` low for 8 cycles and checks every control output of the reset table in the
+interface specification for 200 cycles after the release. It also compares them with the
+table's values during reset and the clearing sweep. It then runs `dp_smoke` on `tb_top` in
+Verilator, built with `DLN_GATES` and without the bound checkers, which need the RTL
+hierarchy. `make pnr` lays out the small build's blocks with the OpenROAD flow, which must
+be in `$FLOW_HOME`. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
 Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
 specification, the microarchitecture, the filter bank design, the design review and the
 verification plan. The C register header is `sw/dln_regs.h`.
@@ -142,13 +144,40 @@ technology mapping multiplies the netlist, and the machine has 23 GB for several
 
 | Small build | Instances | Cells | Macros | Worst setup slack |
 | --- | --- | --- | --- | --- |
-| whole block, timed whole | 1 | 2,227,391 | 141 | 222 ps |
+| whole block, timed whole | 1 | 2,231,329 | 141 | 222 ps |
 | analysis branch (afb_branch) | 8 | 39,001 | 0 | 238 ps |
 | analysis FFT (afb_fft) | 8 | 20,928 | 0 | 175 ps |
 | comb control, timed with its 12 beam sums (comb_small) | 1 | 9,611 | 0 | 532 ps |
 | beam sum of 8 terms (cmac_small) | 12 | 40,905 | 0 | 224 ps |
 | qrd internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
 | synthesis channel (sfb_chan) | 2 | 58,272 | 16 | 222 ps |
+
+`make gates` simulates this netlist. Taken whole it would fit neither simulator in 10 GB, so
+the four repeated arithmetic parts in `GATES_RTL` are simulated from their RTL inside the
+netlist's black boxes, with the parameters that the small build gives them (checked
+against the build with slang, and `N_TERM` of 8 put back on the beam sums). The rest of
+the block stays at gate level: the ingress, the analysis bank's control and history, the
+beamformer control, the weight bank with the register file, loader and commit controller,
+the snapshot unit, the solver control and boundary cell, the canceller, the power meter,
+and the synthesis bank with its channels and skid buffers. Set `GATES_RTL=` to simulate
+the whole netlist.
+
+| Part | Instances | Cells each | Simulated as |
+| --- | --- | --- | --- |
+| block outside the repeated parts (dln_top) | 1 | 698,894 | gates |
+| comb control (comb_small) | 1 | 9,611 | gates |
+| synthesis channel (sfb_chan) | 2 | 58,272 | gates |
+| analysis branch (afb_branch) | 8 | 39,001 | RTL |
+| analysis FFT (afb_fft) | 8 | 20,928 | RTL |
+| beam sum of 8 terms (cmac_small) | 12 | 40,905 | RTL |
+| qrd internal cell (qrd_icell) | 4 | 108,997 | RTL |
+
+In all, 825,049 cells are simulated at gate level and 1,406,280 cells' worth from RTL.
+
+| Gate-level run | Simulator | Result | Build | Run |
+| --- | --- | --- | --- | --- |
+| Reset from X, 8 cycles in reset and 200 after | Icarus 13 | passed, 3,933 checks, 0 errors | 385 s, 9.1 GB | 245 s, 3.5 GB |
+| `dp_smoke`, seed 1 | Verilator 5.052 | not built, Verilator stopped at the 10 GB cap | stopped after 513 s | not run |
 
 ### Layout
 
@@ -228,14 +257,22 @@ the list, because only their parts fit under 40,000 cells.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- `make gates` fails on the small build, because neither simulator can build its netlist
-  on a machine with 23 GB shared by several runs. Yosys, flattening the cell functions into
-  the netlist for Verilator, stopped at its 10 GB cap (`GATES_MEM_GB`), and Icarus was
-  stopped when the machine ran out of memory at 8.5 GB. In separate trials, Verilator had
-  passed 6 GB in ten minutes on the beamformer (about 510,000 cells) without finishing, and
-  Icarus needed 1.1 GB to compile 100,000 cells with the ASAP7 cell models, which is about
-  24 GB for the whole block. So neither `dp_smoke` nor the reset from unknown state has
-  passed on a synthesized netlist yet.
+- `make gates` fails on the small build, because `dp_smoke` has not passed at gate level.
+  The reset from X passes in Icarus with the repeated arithmetic parts from RTL, but the
+  same mixed netlist (825,049 cells at gate level) does not build in Verilator within its
+  10 GB cap (`GATES_MEM_GB`). Yosys flattened the cell functions in 358 s and 8.6 GB, and
+  Verilator then ran out of memory at the cap after 513 s, before the C++ build. In a
+  separate trial on one qrd internal cell (108,997 cells), Verilator needed 1.6 GB before
+  the C++ build, and the C++ build of an analysis FFT (20,928 cells) took 206 s on two
+  jobs, so the mixed netlist would need about 12 GB and over two hours.
+  The whole netlist was not tried in Icarus, because the mixed one took 9.1 GB to compile
+  and the whole one, at the same rate, would take about 24 GB.
+- Not built yet: layout (`make pnr`). `make coverage` is not part of
+  CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
+  gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
+  point hit, and no complete run has been made since. Verilator gives package functions no
+  points, so their saturation arms are not measured. The analysis and synthesis unit tests
+  run the large build only.
 - Layout (`make pnr`, see Layout) is complete for two small solver blocks only. The
   snapshot scheduler and the ingress lane route cleanly and meet setup but miss hold at
   the fast corner by 21.7 ps and 18.3 ps on output ports (snap after two attempts, the
