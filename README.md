@@ -106,7 +106,7 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.003 and +0.005 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
 | Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +125 ps (worst unit, sfb) | +222 ps (whole block) | `make synth` |
 | Formal proofs of the deskew FIFO, skid buffer, commit controller, AXI loader and issue schedule | every property proved | 5 proofs, all unbounded, and their 5 cover tasks reached | the same proofs, at their own small sizes | `make formal` |
-| One-line RTL mutants caught | each killed, proved equivalent, or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived, none survive | the same table (its tests are unit tests, most of which run both builds) | `make mutants` |
+| One-line RTL mutants caught | each killed, proved equivalent, or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived, none survive | the same table, whose tests are unit tests | `make mutants` |
 
 Synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
 (`make synth`, no wire parasitics). Before timing, every input port is buffered and
