@@ -795,5 +795,6 @@ time divided by eight cores.
      - 13 min with 4 rows at a time, 81 min of CPU time
      - 10 to 12 min
    * - Total
-     - not run as a whole
+     - 43 min for a clean-clone ``.ci/run`` with an empty ``HOME`` (suite 25 min, mutants
+       14 min), with a gate-level run sharing the machine for its first half
      - about 30 min
