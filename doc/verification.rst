@@ -772,9 +772,9 @@ cores as follows.
 * ``make mutants`` starts the rows whose test took longest in the coverage run first, on
   three quarters of the cores.
 
-None of these runs has been timed on an idle machine. The figures below come from machines
-shared with other jobs (load average 15 to 27), and the expected times are the measured CPU
-time divided by eight cores.
+The stage figures below come from machines shared with other jobs (load average 15 to
+27), and the expected times are the measured CPU time divided by eight cores. Only the
+total was also measured on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -795,6 +795,7 @@ time divided by eight cores.
      - 13 min with 4 rows at a time, 81 min of CPU time
      - 10 to 12 min
    * - Total
-     - 43 min for a clean-clone ``.ci/run`` with an empty ``HOME`` (suite 25 min, mutants
-       14 min), with a gate-level run sharing the machine for its first half
+     - 27 min for a clean-clone ``.ci/run`` with an empty ``HOME`` on an otherwise idle
+       machine (instrumented suite 13 min, mutants 11 min), and 43 min with a gate-level
+       run sharing the machine
      - about 30 min
