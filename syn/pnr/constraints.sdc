@@ -1,29 +1,30 @@
 # Block layout constraints
 
-set clock_period 2170
-set io_clock_latency 200
-set input_delay_max [expr {0.20 * $clock_period}]
-set input_delay_min [expr {0.05 * $clock_period}]
-set output_delay_max [expr {0.20 * $clock_period}]
-set output_delay_min 0
+source [file join [file dirname $::env(DESIGN_CONFIG)] io_budget.tcl]
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # Time the ports against a virtual clock that stands for the neighbouring block's
-# flops. Its latency is the insertion delay of a laid-out block's clock tree (about
-# 150 ps fast and 250 ps slow), so port paths are not charged this block's own tree.
-# It is given as source latency because the flow propagates every clock after CTS,
-# which drops the network latency of a virtual clock.
+# flops, so port paths are not charged this block's own tree twice. Its latency is
+# given as source latency because the flow propagates every clock after CTS, which
+# drops the network latency of a virtual clock.
+#
+# One constraint file serves both corners. The virtual clock carries the slow
+# corner's latency, where setup binds, and the minimum delays carry the difference
+# between the corners, so that the hold checks, which bind at the fast corner, see
+# the fast corner's latency: an input launched that much earlier, an output
+# required that much earlier (a minimum output delay counts against the clock). The corner report re-times each
+# corner with its own latency and the unshifted minimum delays.
+set io_fast_lead [expr {$io_latency_slow - $io_latency_fast}]
 create_clock -name clk_io -period $clock_period
-set_clock_latency -source $io_clock_latency [get_clocks clk_io]
+set_clock_latency -source $io_latency_slow [get_clocks clk_io]
 
-# Budget a fifth of the period to the neighbouring block on every port
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 set_input_delay -clock clk_io -max $input_delay_max $data_inputs
-set_input_delay -clock clk_io -min $input_delay_min $data_inputs
+set_input_delay -clock clk_io -min [expr {$input_delay_min - $io_fast_lead}] $data_inputs
 set_output_delay -clock clk_io -max $output_delay_max $data_outputs
-set_output_delay -clock clk_io -min $output_delay_min $data_outputs
+set_output_delay -clock clk_io -min [expr {$output_delay_min + $io_fast_lead}] $data_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 $data_outputs
 
