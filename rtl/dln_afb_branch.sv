@@ -13,41 +13,33 @@ module dln_afb_branch
     output dln_afb_branch_t branch_fft_odd_p6
 );
 
-  dln_afb_branch_t [  N_FRAME-1:0] product_p3;
-  dln_afb_branch_t [N_FRAME/2-1:0] level1_p4;
-  dln_afb_branch_t [N_FRAME/4-1:0] level2_p5;
+  dln_cpx_t      [N_FRAME/2-1:0] even_sample_p2;
+  dln_cpx_t      [N_FRAME/2-1:0] odd_sample_p2;
+  dln_afb_coef_t [N_FRAME/2-1:0] even_coef_p2;
+  dln_afb_coef_t [N_FRAME/2-1:0] odd_coef_p2;
 
-  // Multiply each history sample by its tap
-  always_ff @(posedge clk_i) begin
-    for (int unsigned frame = 0; frame < N_FRAME; frame++) begin
-      product_p3[frame].re <= hist_branch_sample_p2[frame].re * coef_branch_value_p2[frame];
-      product_p3[frame].im <= hist_branch_sample_p2[frame].im * coef_branch_value_p2[frame];
-    end
+  // Sort the history by frame parity. Frame parity picks the FFT input half,
+  // so the 2x-oversampling shift needs no multiplexer. The halves are separate
+  // modules so that each one fits a layout block.
+  for (genvar pair = 0; pair < N_FRAME / 2; pair++) begin : g_parity
+    assign even_sample_p2[pair] = hist_branch_sample_p2[2*pair];
+    assign odd_sample_p2[pair]  = hist_branch_sample_p2[2*pair+1];
+    assign even_coef_p2[pair]   = coef_branch_value_p2[2*pair];
+    assign odd_coef_p2[pair]    = coef_branch_value_p2[2*pair+1];
   end
 
-  // Add even frames and odd frames in separate trees. Frame parity picks the
-  // FFT input half, so the 2x-oversampling shift needs no multiplexer. Each
-  // level adds entries pair + (pair & ~1) and the one two above it, which have
-  // equal parity.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned pair = 0; pair < N_FRAME / 2; pair++) begin
-      level1_p4[pair].re <= product_p3[pair+(pair&~1)].re + product_p3[pair+(pair&~1)+2].re;
-      level1_p4[pair].im <= product_p3[pair+(pair&~1)].im + product_p3[pair+(pair&~1)+2].im;
-    end
-  end
+  dln_afb_branch_half u_even (
+      .clk_i                (clk_i),
+      .branch_half_sample_p2(even_sample_p2),
+      .branch_half_coef_p2  (even_coef_p2),
+      .half_branch_sum_p6   (branch_fft_even_p6)
+  );
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned pair = 0; pair < N_FRAME / 4; pair++) begin
-      level2_p5[pair].re <= level1_p4[pair+(pair&~1)].re + level1_p4[pair+(pair&~1)+2].re;
-      level2_p5[pair].im <= level1_p4[pair+(pair&~1)].im + level1_p4[pair+(pair&~1)+2].im;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    branch_fft_even_p6.re <= level2_p5[0].re + level2_p5[2].re;
-    branch_fft_even_p6.im <= level2_p5[0].im + level2_p5[2].im;
-    branch_fft_odd_p6.re  <= level2_p5[1].re + level2_p5[3].re;
-    branch_fft_odd_p6.im  <= level2_p5[1].im + level2_p5[3].im;
-  end
+  dln_afb_branch_half u_odd (
+      .clk_i                (clk_i),
+      .branch_half_sample_p2(odd_sample_p2),
+      .branch_half_coef_p2  (odd_coef_p2),
+      .half_branch_sum_p6   (branch_fft_odd_p6)
+  );
 
 endmodule

@@ -13,6 +13,7 @@ rtl/dln_ingress_lane.sv
 rtl/dln_ingress_cal.sv
 rtl/dln_ingress.sv
 rtl/dln_afb_twiddle.sv
+rtl/dln_afb_branch_half.sv
 rtl/dln_afb_branch.sv
 rtl/dln_afb_comm.sv
 rtl/dln_afb_fft.sv
