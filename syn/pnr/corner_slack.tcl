@@ -1,18 +1,18 @@
 # Worst slack at each corner, each corner timed with its own port budget
 
-source [file join [file dirname $::env(DESIGN_CONFIG)] io_budget.tcl]
+# Read the budget into the global scope, because the flow sources this file inside a proc
+uplevel #0 [list source [file join [file dirname $::env(DESIGN_CONFIG)] io_budget.tcl]]
 
 proc set_io_corner {latency} {
-  global input_delay_min output_delay_min
   set_clock_latency -source $latency [get_clocks clk_io]
-  set_input_delay -clock clk_io -min $input_delay_min [all_inputs -no_clocks]
-  set_output_delay -clock clk_io -min $output_delay_min [all_outputs]
+  set_input_delay -clock clk_io -min $::input_delay_min [all_inputs -no_clocks]
+  set_output_delay -clock clk_io -min $::output_delay_min [all_outputs]
 }
 
 set report_file $::env(REPORTS_DIR)/6_corner_slack.rpt
 set report [open $report_file w]
 foreach corner $::env(CORNERS) {
-  set_io_corner [expr {$corner eq "BC" ? $io_latency_fast : $io_latency_slow}]
+  set_io_corner [expr {$corner eq "BC" ? $::io_latency_fast : $::io_latency_slow}]
   set scene [sta::find_scene $corner]
   foreach {check min_max} {setup max hold min} {
     set slack [sta::worst_slack_scene $scene $min_max]
