@@ -32,6 +32,9 @@ module tb_qrd_bsub_env
   localparam real BOUND_SLACK = 1.0e-6;
   localparam real TIGHT_BOUND = 2.0;
 
+  // Largest positive weight part
+  localparam real WGT_END = 32767.0;
+
   // Solver-side ports
   logic                                     rst_n;
   logic                                     cap_valid;
@@ -100,6 +103,9 @@ module tb_qrd_bsub_env
   real worst_error = 0.0;
   int unsigned parts = 0;
   int unsigned tight_parts = 0;
+  int unsigned exact_parts = 0;
+  int unsigned exact_wrong = 0;
+  int unsigned near_parts = 0;
   int unsigned completed = 0;
   bsub_mean bias_float[2];
   bsub_mean bias_ideal[2];
@@ -297,11 +303,14 @@ module tb_qrd_bsub_env
     for (int a = 0; a < N_AUX; a++) begin
       int hw[2];
       real want[2];
+      real bound[2];
       int ideal[2];
       hw[0] = int'($signed(done_weight[a].re));
       hw[1] = int'($signed(done_weight[a].im));
       want[0] = problem.want_re[a];
       want[1] = problem.want_im[a];
+      bound[0] = problem.bound_re[a];
+      bound[1] = problem.bound_im[a];
       ideal[0] = problem.ideal_re[a];
       ideal[1] = problem.ideal_im[a];
       if (!problem.selected[a]) begin
@@ -320,7 +329,29 @@ module tb_qrd_bsub_env
       for (int part = 0; part < 2; part++) begin
         real error = real'(hw[part]) - want[part];
         real size = error < 0.0 ? -error : error;
-        if (size > problem.bound[a] + BOUND_SLACK) begin
+
+        // Check a part that must saturate for its exact value
+        if (bound[part] == 0.0) begin
+          exact_parts++;
+          if (hw[part] != int'(want[part])) begin
+            exact_wrong++;
+            fail($sformatf(
+                 "pair %0d slot %0d weight %0d part %0d: %0d, must saturate to %0d",
+                 pair.index,
+                 slot,
+                 a,
+                 part,
+                 hw[part],
+                 int'(want[part])
+                 ));
+          end
+          continue;
+        end
+        if ((want[part] < 0.0 ? -want[part] : want[part]) + bound[part] >= WGT_END) begin
+          near_parts++;
+        end
+
+        if (size > bound[part] + BOUND_SLACK) begin
           fail($sformatf(
                "pair %0d slot %0d weight %0d part %0d: %0d, float %.3f, error %.3f LSB, bound %.3f",
                pair.index,
@@ -330,12 +361,12 @@ module tb_qrd_bsub_env
                hw[part],
                want[part],
                error,
-               problem.bound[a]
+               bound[part]
                ));
         end
         parts++;
-        if (size / problem.bound[a] > worst_ratio) worst_ratio = size / problem.bound[a];
-        if (problem.bound[a] <= TIGHT_BOUND) begin
+        if (size / bound[part] > worst_ratio) worst_ratio = size / bound[part];
+        if (bound[part] <= TIGHT_BOUND) begin
           tight_parts++;
           if (size > worst_error) worst_error = size;
         end
@@ -423,6 +454,9 @@ module tb_qrd_bsub_env
     if (aborted == 0) fail("no reset landed while a pair was in flight");
     if (dropped == 0) fail("no reset landed while a pair was being captured");
     if (held_seen == 0 || held_seen == solved) fail("the run does not cover both held and solved");
+    if (exact_parts == 0 || near_parts == 0) begin
+      fail("the run does not reach solutions past the formats and next to their ends");
+    end
 
     $display("tb %s: %0d problems solved (%0d held)", NAME, solved, held_seen);
     $display("tb %s: %0d resets dropped %0d pairs in flight and %0d in capture", NAME, resets,
@@ -433,6 +467,10 @@ module tb_qrd_bsub_env
     $display("MEASURE bsub_%s_worst_error_of_bound %.3f", NAME, worst_ratio);
     $display("tb %s: %0d parts with a bound of %.1f LSB or less, worst error %.3f LSB", NAME,
              tight_parts, TIGHT_BOUND, worst_error);
+    $display("tb %s: %0d parts past the formats, %0d not saturated as required", NAME,
+             exact_parts, exact_wrong);
+    $display("tb %s: %0d parts within their bound of an end of Q4.12", NAME, near_parts);
+    $display("MEASURE bsub_%s_saturated_parts_wrong %0d", NAME, exact_wrong);
     for (int part = 0; part < 2; part++) begin
       string label;
       label = part == 0 ? "real" : "imaginary";

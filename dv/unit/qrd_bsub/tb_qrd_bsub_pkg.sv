@@ -14,7 +14,8 @@ package tb_qrd_bsub_pkg;
     bit selected[];
     real want_re[];
     real want_im[];
-    real bound[];
+    real bound_re[];
+    real bound_im[];
     int ideal_re[];
     int ideal_im[];
     bit in_bias[];
@@ -29,7 +30,8 @@ package tb_qrd_bsub_pkg;
       selected = new[n_aux];
       want_re = new[n_aux];
       want_im = new[n_aux];
-      bound = new[n_aux];
+      bound_re = new[n_aux];
+      bound_im = new[n_aux];
       ideal_re = new[n_aux];
       ideal_im = new[n_aux];
       in_bias = new[n_aux];
@@ -58,17 +60,18 @@ package tb_qrd_bsub_pkg;
         int bias;
         code = $fscanf(
             fd,
-            " %s %d %f %f %f %d %d %d",
+            " %s %d %f %f %f %f %d %d %d",
             tag,
             flag,
             want_re[a],
             want_im[a],
-            bound[a],
+            bound_re[a],
+            bound_im[a],
             ideal_re[a],
             ideal_im[a],
             bias
         );
-        if (code != 8 || tag != "W") return 1'b0;
+        if (code != 9 || tag != "W") return 1'b0;
         selected[a] = flag != 0;
         in_bias[a]  = bias != 0;
       end
