@@ -13,6 +13,7 @@ ROOT = Path(__file__).resolve().parents[3]
 G_A = 1.0
 G_S = 16.0 / G_A
 
+# Beams of the build being written (write_stimulus sets it)
 N_USER = 4
 HOP = 16
 N_SUB = 32
@@ -22,6 +23,12 @@ W = np.exp(2j * np.pi / N_SUB)
 
 # Sink modes: always ready, ready 7 cycles in 8, stalled, ready every other cycle
 READY, RANDOM, STALL, HALF = 0, 1, 2, 3
+
+# Beam signals in order, moved on by one set of beams per timeline when the build has
+# fewer beams than signals
+SIGNALS = ("noise", "tones", "noise", "edge")
+SIGNAL_NAMES = {"noise": "noise -12 dBFS", "tones": "three tones", "edge": "edge tone"}
+STIM_BITS = 1 + 2 + 1 + 4 + 64 + 4
 
 
 def parse_int(text):
@@ -95,27 +102,36 @@ class Scenario:
         self.epoch_at.setdefault(frame, {})[beam] = epoch
 
 
-def make_signals(rng, count):
+def beam_signals(number):
+    """Signal of each beam in timeline number."""
+    return [SIGNALS[(beam + number * N_USER) % len(SIGNALS)] for beam in range(N_USER)]
+
+
+def make_signals(rng, count, number):
     n = count * HOP
     t = np.arange(n)
     sigma = FULL_SCALE * 10 ** (-12 / 20)
     x = np.zeros((N_USER, n), dtype=complex)
-    # Beams 0 and 2: wideband noise at -12 dBFS per part
-    for beam in (0, 2):
+    kinds = beam_signals(number)
+    # Wideband noise at -12 dBFS per part
+    for beam in [b for b in range(N_USER) if kinds[b] == "noise"]:
         x[beam] = sigma * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
-    # Beam 1: three tones, one at a subband centre
-    for freq, amp in ((3.0 / 32, 0.25), (-7.37 / 32, 0.2), (12.81 / 32, 0.2)):
-        x[1] += amp * FULL_SCALE * np.exp(2j * np.pi * freq * t + 1j * rng.uniform(0, 2 * np.pi))
-    # Beam 3: a tone on a subband edge over low noise
-    x[3] = 0.5 * FULL_SCALE * np.exp(2j * np.pi * (5.5 / 32) * t)
-    x[3] += sigma * 0.01 * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+    # Three tones, one at a subband centre
+    for beam in [b for b in range(N_USER) if kinds[b] == "tones"]:
+        for freq, amp in ((3.0 / 32, 0.25), (-7.37 / 32, 0.2), (12.81 / 32, 0.2)):
+            x[beam] += amp * FULL_SCALE * np.exp(2j * np.pi * freq * t +
+                                                 1j * rng.uniform(0, 2 * np.pi))
+    # A tone on a subband edge over low noise
+    for beam in [b for b in range(N_USER) if kinds[b] == "edge"]:
+        x[beam] = 0.5 * FULL_SCALE * np.exp(2j * np.pi * (5.5 / 32) * t)
+        x[beam] += sigma * 0.01 * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
     return x
 
 
 def build(rng):
     sc = Scenario(rng)
     tl_len = (400, 300, 120, 80)
-    signals = [make_signals(rng, n) for n in tl_len]
+    signals = [make_signals(rng, n, number) for number, n in enumerate(tl_len)]
 
     # Before the first release: invalid frames and a cut-short frame
     sc.invalid(3)
@@ -275,17 +291,20 @@ def synthesis(sc, block, h):
     return G_S * y
 
 
-def main():
-    out = Path(sys.argv[1])
+def write_stimulus(out, n_user):
+    global N_USER
+    N_USER = n_user
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(2024)
     h = load_proto()
     sc, cycles, timelines, reset_cycles = build(rng)
-    print(f"prep: {len(sc.frames)} frames, {len(cycles)} cycles, reset at cycles {reset_cycles}")
+    print(f"prep: {N_USER} beams, {len(sc.frames)} frames, {len(cycles)} cycles, "
+          f"reset at cycles {reset_cycles}")
     analysis(sc, h)
     blocks = classify(sc, cycles)
 
     # Stimulus, one line per cycle
+    digits = -(-(STIM_BITS + N_USER * (8 + 2 * 32)) // 4)
     with open(out / "stim.hex", "w") as f:
         for cycle in cycles:
             frame = sc.frames[cycle["frame"]]
@@ -303,7 +322,7 @@ def main():
                     value = frame["subbands"][beam, lane * 16 + bitrev4(slot)]
                     word = (word << 16) | (int(value.imag) & 0xFFFF)
                     word = (word << 16) | (int(value.real) & 0xFFFF)
-            f.write(f"{word:091x}\n")
+            f.write(f"{word:0{digits}x}\n")
 
     # First cycle of the run of ready cycles that holds each cycle
     ready_run = np.zeros(len(cycles) + 64, dtype=int)
@@ -347,17 +366,24 @@ def main():
         arrays[f"tag{beam}"] = np.array([e[0] for e in expect[beam]], dtype=np.uint64)
         arrays[f"model{beam}"] = np.array([e[1] for e in expect[beam]])
         arrays[f"input{beam}"] = np.array([e[2] for e in expect[beam]])
+        names = sorted({SIGNAL_NAMES[beam_signals(number)[beam]] for number in range(len(timelines))})
+        arrays[f"signal{beam}"] = np.array(", ".join(names))
+    arrays["n_user"] = np.array(N_USER)
     np.savez(out / "expect.npz", **arrays)
 
     stall = [c for c, cycle in enumerate(cycles) if cycle["mode"] == STALL]
     first_random = next(c for c, cycle in enumerate(cycles) if cycle["mode"] != READY)
     with open(out / "params.txt", "w") as f:
         f.write(f"{len(cycles)} {countable} {reset_cycles[0]} {reset_cycles[1]} "
-                f"{stall[0]} {first_random}\n")
+                f"{stall[0]} {first_random} {N_USER}\n")
     counts = np.bincount([b["cls"] for b in blocks], minlength=4)
     print(f"prep: blocks starting a timeline {counts[1]}, ending {counts[2]}, "
           f"deliverable {counts[3]}")
     print(f"prep: wrote stim.hex, blocks.txt, expect.npz and params.txt to {out}")
+
+
+def main():
+    write_stimulus(Path(sys.argv[1]), N_USER)
 
 
 if __name__ == "__main__":

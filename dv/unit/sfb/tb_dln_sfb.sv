@@ -1,11 +1,12 @@
 // Synthesis bank unit testbench
 
-module tb_dln_sfb;
-
+module tb_dln_sfb
   import dln_pkg::*;
   import dln_sfb_pkg::*;
+#(
+    parameter int unsigned N_USER = 4
+);
 
-  localparam int unsigned N_USER = 4;
   localparam int unsigned STIM_W = 1 + 2 + 1 + GEN_W + TIME_W + SLOT_W
                                    + N_USER * EPOCH_W + N_USER * N_LANE * BEAM_DATA_W;
   localparam int unsigned MAX_CYCLES = 40000;
@@ -128,20 +129,26 @@ module tb_dln_sfb;
     longint unsigned tag;
     int cls, segment, index, decide, newest, timed;
     int epoch, trans;
+    int stim_users;
     fd = $fopen("params.txt", "r");
     if (fd == 0) $fatal(1, "params.txt missing: run prep.py first");
     count = $fscanf(
         fd,
-        "%d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d",
         n_cycles,
         n_countable,
         reset_start,
         reset_end,
         stall_start,
-        first_random
+        first_random,
+        stim_users
     );
     $fclose(fd);
-    if (count != 6 || n_cycles > MAX_CYCLES) $fatal(1, "bad params.txt");
+    if (count != 7 || n_cycles > MAX_CYCLES) $fatal(1, "bad params.txt");
+    if (stim_users != N_USER) begin
+      $display("TEST FAILED: stimulus is for %0d beams, the bank has %0d", stim_users, N_USER);
+      $fatal(1);
+    end
     $readmemh("stim.hex", stim_mem, 0, n_cycles - 1);
     fd = $fopen("blocks.txt", "r");
     if (fd == 0) $fatal(1, "blocks.txt missing");
@@ -164,8 +171,8 @@ module tb_dln_sfb;
       if (cls == 2 && decide < first_random) ended_before_random++;
     end
     $fclose(fd);
-    $display("tb: %0d cycles, %0d countable blocks (%0d before the reset, %0d after)", n_cycles,
-             n_countable, countable_pre, countable_post);
+    $display("tb: %0d beams, %0d cycles, %0d countable blocks (%0d before the reset, %0d after)",
+             N_USER, n_cycles, n_countable, countable_pre, countable_post);
   endtask
 
   // Drive the frame stream and the sinks on the falling edge
