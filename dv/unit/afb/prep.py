@@ -37,42 +37,51 @@ def to_int16(value):
     return np.clip(np.round(value), -32768, 32767).astype(np.int64)
 
 
-def element_roles():
-    roles = np.full(N_ELEM, WIDEBAND)
-    roles[24:30] = TONE
-    roles[30:] = STRESS
+def element_roles(n_elem):
+    """Two stress elements last, tones before them, wideband noise on the rest."""
+    tones = max(2, n_elem // 4 - 2)
+    roles = np.full(n_elem, WIDEBAND)
+    roles[n_elem - 2 - tones:n_elem - 2] = TONE
+    roles[n_elem - 2:] = STRESS
     return roles
 
 
-def timeline_samples(rng, h, length, phase):
-    """Samples x[e, t] of one timeline, phase = first sample time mod 32."""
+def timeline_samples(rng, h, length, phase, roles, number):
+    """Samples x[e, t] of one timeline, phase = first sample time mod 32.
+
+    With fewer tone elements than tones, each timeline (counted by number) moves on to the
+    next tones, so that a few timelines play all of them."""
     t = np.arange(length)
-    x = np.zeros((N_ELEM, length), dtype=complex)
+    n_elem = len(roles)
+    x = np.zeros((n_elem, length), dtype=complex)
 
     # Wideband complex Gaussian at -12 dBFS per part
     sigma = 32768 * 10 ** (-12 / 20)
-    for e in range(24):
+    for e in np.flatnonzero(roles == WIDEBAND):
         x[e] = sigma * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
 
     # Tones on and between subband centres, up to near full scale
     tones = [(0.0, 30000), (5.0, 20000), (16.0, 12000), (23.0, 30000), (9.5, 25000),
              (30.27, 8000)]
-    for e, (band, amplitude) in zip(range(24, 30), tones):
+    tone_elems = np.flatnonzero(roles == TONE)
+    for index, e in enumerate(tone_elems):
+        band, amplitude = tones[(index + number * len(tone_elems)) % len(tones)]
         offset = rng.uniform(0, 2 * np.pi)
         x[e] = amplitude * np.exp(1j * (2 * np.pi * band / N_SUB * t + offset))
 
     # Square wave at subband 4 drives the outputs into saturation
     cycle = t % 8
-    x[30] = np.where(cycle < 4, FULL, -FULL) + 1j * np.where((cycle + 6) % 8 < 4, FULL, -FULL)
+    x[n_elem - 2] = np.where(cycle < 4, FULL, -FULL) + \
+        1j * np.where((cycle + 6) % 8 < 4, FULL, -FULL)
 
     # Full-scale pattern matched to the prototype for one frame, to reach the
     # word-width bounds; random full-scale values elsewhere
-    x[31] = rng.choice([-32768, FULL], length) + 1j * rng.choice([-32768, FULL], length)
+    x[n_elem - 1] = rng.choice([-32768, FULL], length) + 1j * rng.choice([-32768, FULL], length)
     end = (length // HOP // 2) * HOP + HOP - 1
     n = np.arange(TAPS)
     steer = np.exp(1j * 2 * np.pi * 3 * (phase + end - n) / N_SUB)
     worst = np.sign(h) * steer
-    x[31, end - n] = FULL * (np.sign(worst.real) + 1j * np.sign(worst.imag))
+    x[n_elem - 1, end - n] = FULL * (np.sign(worst.real) + 1j * np.sign(worst.imag))
 
     return to_int16(x.real) + 1j * to_int16(x.imag)
 
@@ -83,20 +92,21 @@ def reference(h, x, frame, phase):
     Samples before the timeline's first sample are zero."""
     last = HOP * frame + 15
     n = np.arange(TAPS)
-    padded = np.concatenate([np.zeros((N_ELEM, TAPS - HOP), dtype=complex), x], axis=1)
+    padded = np.concatenate([np.zeros((len(x), TAPS - HOP), dtype=complex), x], axis=1)
     window = padded[:, last - n + TAPS - HOP]
     k = np.arange(N_SUB)
     rotate = np.exp(-2j * np.pi * np.outer(k, phase + last - n) / N_SUB)
     return G_A * (window * h[None, :]) @ rotate.T
 
 
-def main():
-    out = Path(sys.argv[1])
+def write_stimulus(out, n_elem):
     out.mkdir(parents=True, exist_ok=True)
     root = Path(__file__).resolve().parents[3]
     h = load_prototype(root)
     rng = np.random.default_rng(SEED)
-    roles = element_roles()
+    roles = element_roles(n_elem)
+    print(f"prep: {n_elem} elements, {np.sum(roles == WIDEBAND)} wideband, "
+          f"{np.sum(roles == TONE)} tones, {np.sum(roles == STRESS)} stress")
 
     cycles = []
     expected = []
@@ -106,14 +116,16 @@ def main():
             cycles.append((reset, valid, gen, tag, slot, data[:, slot]))
 
     def junk():
-        return to_int16(rng.uniform(-32768, 32767, (N_ELEM, HOP))) + \
-            1j * to_int16(rng.uniform(-32768, 32767, (N_ELEM, HOP)))
+        return to_int16(rng.uniform(-32768, 32767, (n_elem, HOP))) + \
+            1j * to_int16(rng.uniform(-32768, 32767, (n_elem, HOP)))
 
-    zeros = np.zeros((N_ELEM, HOP), dtype=complex)
+    zeros = np.zeros((n_elem, HOP), dtype=complex)
+    timelines = []
 
     def timeline(gen, sync_time, frames, cut=None, reset_at=None):
         """Valid frames from sync_time, then a cut fill frame or a reset."""
-        x = timeline_samples(rng, h, frames * HOP, sync_time % N_SUB)
+        x = timeline_samples(rng, h, frames * HOP, sync_time % N_SUB, roles, len(timelines))
+        timelines.append(gen)
         checked = 0
         partial = 0
         for f in range(frames):
@@ -160,7 +172,7 @@ def main():
         emit(0, 1, 16 * i, HOP, zeros)
 
     with open(out / "afb_stim.txt", "w") as f:
-        f.write(f"{len(cycles)}\n")
+        f.write(f"{len(cycles)} {n_elem}\n")
         for reset, valid, gen, tag, slot, data in cycles:
             words = " ".join(f"{(int(v.imag) & 0xFFFF) << 16 | (int(v.real) & 0xFFFF):08x}"
                              for v in data)
@@ -174,7 +186,7 @@ def main():
             for slot in range(HOP):
                 for lane in range(2):
                     k = lane * 16 + int(f"{slot:04b}"[::-1], 2)
-                    for e in range(N_ELEM):
+                    for e in range(n_elem):
                         f.write(f"{X[e, k].real:.5f} {X[e, k].imag:.5f}\n")
 
     with open(out / "afb_roles.txt", "w") as f:
@@ -183,6 +195,10 @@ def main():
     peak = max(np.max(np.abs(X.real)) for _, _, _, X in expected)
     print(f"prep: {len(cycles)} cycles, {len(expected)} frames to check, "
           f"largest expected part {peak:.0f}")
+
+
+def main():
+    write_stimulus(Path(sys.argv[1]), N_ELEM)
 
 
 if __name__ == "__main__":

@@ -1,10 +1,11 @@
 // Analysis filter bank unit testbench
 
-module tb_dln_afb;
+module tb_dln_afb
   import dln_pkg::*;
   import dln_afb_pkg::*;
-
-  localparam int unsigned N_ELEM = 32;
+#(
+    parameter int unsigned N_ELEM = 32
+);
 
   // Bounds against the float model: error power of the wideband elements at
   // least 70 dB under their subband power, and every part within 3 LSB
@@ -210,6 +211,7 @@ module tb_dln_afb;
     int stim_fd;
     int roles_fd;
     int cycles;
+    int stim_elems;
     int reset;
     int valid;
     int gen;
@@ -246,10 +248,14 @@ module tb_dln_afb;
     for (int elem = 0; elem < N_ELEM; elem++) begin
       void'($fscanf(roles_fd, "%d", roles[elem]));
     end
-    void'($fscanf(stim_fd, "%d\n", cycles));
+    if (($fscanf(stim_fd, "%d %d\n", cycles, stim_elems) != 2) || (stim_elems != N_ELEM)) begin
+      $display("TEST FAILED: stimulus is for %0d elements, the bank has %0d", stim_elems, N_ELEM);
+      $fatal(1);
+    end
     void'($fscanf(expect_fd, "%d\n", frames_expected));
     read_next_tag();
-    $display("progress: %0d stimulus cycles, %0d frames to check", cycles, frames_expected);
+    $display("progress: %0d elements, %0d stimulus cycles, %0d frames to check", N_ELEM, cycles,
+             frames_expected);
 
     // Hold reset for four cycles
     rst_n = 1'b0;

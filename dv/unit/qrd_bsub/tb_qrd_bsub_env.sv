@@ -467,8 +467,8 @@ module tb_qrd_bsub_env
     $display("MEASURE bsub_%s_worst_error_of_bound %.3f", NAME, worst_ratio);
     $display("tb %s: %0d parts with a bound of %.1f LSB or less, worst error %.3f LSB", NAME,
              tight_parts, TIGHT_BOUND, worst_error);
-    $display("tb %s: %0d parts past the formats, %0d not saturated as required", NAME,
-             exact_parts, exact_wrong);
+    $display("tb %s: %0d parts past the formats, %0d not saturated as required", NAME, exact_parts,
+             exact_wrong);
     $display("tb %s: %0d parts within their bound of an end of Q4.12", NAME, near_parts);
     $display("MEASURE bsub_%s_saturated_parts_wrong %0d", NAME, exact_wrong);
     for (int part = 0; part < 2; part++) begin
