@@ -181,7 +181,7 @@ Q4.14 step and an eighth of a weight LSB on average at the last step. A solution
 the formats saturates. The row sum is clamped to a 32-bit signed word, each element
 saturates at the ends of Q4.14 and the rows above use the saturated value, and each weight
 part saturates at the ends of Q4.12, so the conjugate of a most negative imaginary part
-becomes the largest positive one. No test drives a solution past these limits.
+becomes the largest positive one.
 
 A reset drops the pair in progress and any rows captured so far, and no solution leaves
 until the next start. A row captured in the first cycle after a reset is kept.

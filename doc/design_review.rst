@@ -283,8 +283,9 @@ written for it.
        stated outcome.
      - medium
      - Saturation at each format is specified, and a zero diagonal is held whatever the
-       floor. No test drives a solution past its limits.
-     - ``unit-qrd_bsub`` (floor of zero drawn, diagonals at the floor)
+       floor.
+     - ``unit-qrd_bsub`` (floor of zero drawn, diagonals at the floor, solutions past and
+       next to the ends of every format)
    * - RR-7
      - ``COMMIT`` and ``CANCEL`` read back every bit written, against the rule that
        reserved bits read as zero, and a write waiting through the clearing sweep takes

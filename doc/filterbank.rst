@@ -144,22 +144,32 @@ The test compares every subband sample of every valid frame that leaves the bank
 the reset against a float model of the analysis formula of the interface specification,
 with zero samples before each timeline's first sample. A bound checker also asserts that
 a valid frame is never given a history word written with another generation.
+``make unit-afb_small`` runs the same test with the small build's 8 elements (4 wideband,
+2 tone and 2 full-scale elements).
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
-     - Result
+     - Large build
+     - Small build
      - Bound
    * - Error power of the wideband elements (-12 dBFS per part) below their subband power
      - 72.0 dB
+     - 72.1 dB
      - at least 70 dB
    * - Largest error of any part, tones and saturated samples included
      - 1.18 LSB
+     - 1.22 LSB
      - 3 LSB
    * - Largest error of any part in the first 16 frames of a timeline (64 frames)
      - 1.13 LSB
+     - 1.14 LSB
      - 3 LSB
+   * - Largest mean error of a subband, wideband elements
+     - 0.34 LSB
+     - 0.35 LSB
+     - 0.5 LSB
 
 Synthesis bank
 --------------
@@ -303,27 +313,34 @@ beat stream with the float synthesis formula and with the original input. The st
 holds a cut-short frame before the first release, three re-syncs (20, 5 and 14 fill
 frames), a valid frame cut short, epoch changes, a reset in mid-traffic with a full skid
 buffer, and sink phases that are always ready, ready at random in 7 cycles of 8 or in 1 of
-2, and stalled for 512 cycles.
+2, and stalled for 512 cycles. ``make unit-sfb_small`` runs the same test with the small
+build's 2 beams, wideband noise on one and the tones on the other.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
-     - Result
+     - Large build
+     - Small build
      - Bound
    * - Error below the signal, wideband noise (-12 dBFS per part), to the float model
+     - 80.8 dB
      - 80.8 dB
      - at least 60 dB
    * - Error below the signal, wideband noise, to the element input
      - 75.1 dB
+     - 75.1 dB
      - at least 60 dB
    * - Error below the signal, three tones and a tone on a subband edge, to the input
      - 78.7 dB and 76.9 dB
+     - 77.9 dB (both on one beam)
      - at least 60 dB
    * - Latency with the modem ready, slot 0 of the newest frame to beat 0
      - 32 cycles, the same for every block
+     - 32 cycles, the same for every block
      - at most 60 cycles
    * - Blocks delivered plus blocks counted as dropped, after the reset
+     - equal to the blocks the rules deliver or drop
      - equal to the blocks the rules deliver or drop
      - exact
 

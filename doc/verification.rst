@@ -239,7 +239,8 @@ solutions up to 7.5 in a part, words up to the ends of the 27-bit format, diagon
 just under and just over ``R_FLOOR``, random ``AUX_SEL`` masks with noise in the unselected
 rows, idle rounds, and resets inside a capture or a solve, each followed by a capture on
 the first cycle after it. The expected weights are the float solutions of the same fixed-
-point R and z.
+point R and z. A further 160 pairs per build, drawn from their own seed after the others,
+have solutions at or past the ends of the formats (see below).
 
 Every part of a solved weight must lie within a bound derived from the arithmetic in the
 back-substitution section of the microarchitecture document, which carries the error of
@@ -261,22 +262,95 @@ solved or dropped by a reset.
      - Large build
      - Small build
    * - Problems solved (held)
-     - 2,743 (409)
-     - 2,755 (223)
+     - 3,078 (312)
+     - 3,085 (232)
    * - Longest start to last solution
      - 353 cycles
      - 177 cycles
    * - Worst weight error against its bound
-     - 0.90
-     - 0.88
+     - 0.86
+     - 0.85
    * - Mean deviation from the documented rounding, real and imaginary
-     - -0.003 and +0.005 LSB (standard error 0.003)
-     - -0.005 and -0.000 LSB (standard error 0.004)
+     - -0.002 and +0.003 LSB (standard error 0.003)
+     - -0.006 and -0.003 LSB (standard error 0.004)
    * - The same with mutant m07
-     - -0.251 and +0.252 LSB
-     - -0.253 and +0.254 LSB
+     - -0.253 and +0.248 LSB
+     - -0.255 and +0.248 LSB
 
-Solutions outside the Q4.12 range are not tested, because their handling is not specified.
+Solutions past the formats
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The last 160 pairs of each build hold four kinds of problem, with every selected diagonal
+at or above ``R_FLOOR`` (0, 1 or 0x800), so none is held:
+
+* solutions of 8.5 to 40 in a part, from well conditioned R factors,
+* parts at, just inside and just past the ends of Q4.14 (magnitudes from 2 Q4.14 LSB
+  below 8 to 4 LSB above it, ties included), with diagonals of about 2^19 and more, so
+  that the rounding of z moves them by a small fraction of an LSB,
+* diagonals of 1 to about 1,000 above the floor with off-diagonal words and z anywhere in
+  the 27-bit range, so that every element saturates, and
+* the same with every product of a row sum pointing one way, which takes the row sum of
+  a row with three or more selected rows below it past 2^31 R LSB.
+
+The expected weights of these pairs come from the testbench's own model of the arithmetic
+in the microarchitecture document, with saturation at every format. Each row is solved
+from the saturated elements of the rows below, its element saturates part by part at the
+ends of Q4.14, and the weight is the conjugate, rounded and saturated at the ends of
+Q4.12. A part whose exact value lies past an end by more than its error bound must come
+out exactly saturated, at 32767 or -32768. Note that an element whose imaginary part is -8
+gives a weight part of +32767. Every other part is checked against the saturated exact
+value with the bound above, because saturation never moves two values further apart. The
+rows above a saturated row carry no error from it when its saturation is certain. These
+pairs are left out of the bias figure. The test fails if no part has to saturate, or if
+no part lies within its bound of an end.
+
+The document states that the row sum is clamped to a 32-bit signed word but does not give
+the word's unit. The model takes it in R LSB, the unit of the row sum's stated accuracy.
+In that unit the clamp lies more than 32 times above any diagonal, so a clamped row sum
+saturates its element in any case, and the model does not apply the clamp. In a finer unit
+the clamp could decide some outcomes, which the stated rules would then not fix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large build
+     - Small build
+   * - Weight parts that must saturate, and of them not saturated
+     - 2,401 and 0
+     - 1,205 and 0
+   * - Other parts within their bound of an end of Q4.12
+     - 967
+     - 433
+   * - Rows solved from a saturated row below
+     - 1,260
+     - 510
+   * - Row sums past 2^31 R LSB
+     - 252
+     - 77
+
+Filter bank tests in the small build
+------------------------------------
+
+``make unit-afb_small`` and ``make unit-sfb_small`` run the testbenches and models of
+``unit-afb`` and ``unit-sfb`` (see the filter bank design document) with the small build's
+parameters, 8 elements and 2 user beams. Each of their folders holds a top module that
+sets the testbench's parameter, a file list that passes the value on with ``-G`` and
+names the large test's files, and scripts that call the large test's own ``prep.py`` and
+``check.py`` with that value. ``prep.py`` stops if the file list and ``rtl/dln_small.f``
+disagree, and the testbench fails if the stimulus was written for another number of
+elements or beams. The timelines, resets, re-syncs and sink phases are the same as in the
+large build.
+
+With 8 elements the analysis bank test has 4 wideband elements, 2 tone elements and the
+2 full-scale elements. Each timeline moves the tone elements on to the next two of the six
+tones, so the four timelines play all of them. With 2 beams the synthesis bank test puts
+wideband noise on beam 0, and beam 1 carries the three tones and the tone on a subband edge
+in alternate timelines. The synthesis check clips both references to the 16-bit output
+sample, because one noise sample of the small build's stimulus (33,401) lies past it and
+the block saturates it as specified. The large build's stimulus has no such sample. The
+filter bank design document gives the figures of both builds (Results and Synthesis
+results).
 
 Formal proofs
 -------------

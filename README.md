@@ -91,8 +91,8 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | Commits every 50 us with shadow loads, all beams running: lost or repeated samples | none | none in 34,860 blocks | none in 17,430 blocks | `make top TEST=dp_soak` |
 | Commits every 50 us (re-points with the auxiliary set) while every beam adapts: lost or repeated samples | none | none in 4 x 17,726 blocks | none in 2 x 16,892 blocks | `make top TEST=adp_soak` |
 | Steered beam against the float model | -60 dB or better | -63.6 dB (worst beam) | -63.4 dB | `make top TEST=ctl_steer` |
-| Analysis bank error, wideband | 70 dB below signal | 72.0 dB | not run | `make unit-afb` |
-| Synthesis bank reconstruction, wideband | 60 dB below signal | 75.1 dB | not run | `make unit-sfb` |
+| Analysis bank error, wideband | 70 dB below signal | 72.0 dB | 72.1 dB | `make unit-afb`, `make unit-afb_small` |
+| Synthesis bank reconstruction, wideband | 60 dB below signal | 75.1 dB | 75.1 dB | `make unit-sfb`, `make unit-sfb_small` |
 | Prototype aliasing and distortion | -65 dB or better | -88.7 dB, -92.1 dB | same table | `make proto` |
 | Output SINR after 256 updates, two interferers 30 dB above noise, below the optimum for the same auxiliary subspace | within 3 dB | 0.8 to 0.9 dB (full band), 1.5 to 2.0 dB (in band) | 0.3 dB | `make top TEST=adp_converge` |
 | Re-convergence after an auxiliary-set switch, below the optimum | within 3 dB after 256 updates | 2.0 to 3.0 dB after 150 to 198 updates | 0.3 dB (full band), 0.6 dB (in band) after 156 to 172 updates | `make top TEST=adp_auxswitch` |
@@ -103,7 +103,8 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
 | RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 599 of 599 line points (100.0%), 498 of 499 branch points (99.8%) | merged into the same figure | `make coverage` |
 | Cover points of the test plan hit | every one, or listed with a reason | 56 of 56, none listed | merged into the same figure | `make coverage` |
-| Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.003 and +0.005 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
+| Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.002 and +0.003 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
+| Back-substitution solutions past the formats not saturated as specified | none | none of 2,401 weight parts | none of 1,205 | `make unit-qrd_bsub` |
 | Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +125 ps (worst unit, sfb) | +222 ps (whole block) | `make synth` |
 | Formal proofs of the deskew FIFO, skid buffer, commit controller, AXI loader and issue schedule | every property proved | 5 proofs, all unbounded, and their 5 cover tasks reached | the same proofs, at their own small sizes | `make formal` |
 | One-line RTL mutants caught | each killed, proved equivalent, or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived, none survive | the same table, whose tests are unit tests | `make mutants` |
@@ -271,8 +272,7 @@ the list, because only their parts fit under 40,000 cells.
   CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
   gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
   point hit, and no complete run has been made since. Verilator gives package functions no
-  points, so their saturation arms are not measured. The analysis and synthesis unit tests
-  run the large build only.
+  points, so their saturation arms are not measured.
 - Layout (`make pnr`, see Layout) is complete for two small solver blocks only. The
   snapshot scheduler and the ingress lane route cleanly and meet setup but miss hold at
   the fast corner by 21.7 ps and 18.3 ps on output ports (snap after two attempts, the
@@ -280,7 +280,6 @@ the list, because only their parts fit under 40,000 cells.
   analysis polyphase branch (59,538 cells) and the synthesis overlap-add (45,560 cells)
   are over the 40,000-cell limit and must be split in the RTL before they can be laid
   out, and the other blocks have not been run.
-- The analysis and synthesis unit tests run the large build only.
 - Coverage misses one reachable branch, the saturation of the ingress gap-run counter,
   because no test holds a lane in gaps for more than 65,535 cycles. Verilator gives package
   functions no points and never counts an `if` arm that ends in `return`, so the saturation
@@ -293,6 +292,8 @@ the list, because only their parts fit under 40,000 cells.
 - The Newton-Raphson reciprocal of the back-substitution is biased low, by up to about 2.3
   units in the last place of its 16-bit mantissa, so weights come out about 2.5e-5 small on
   average. This is inside the 2^-13 the specification allows.
-- Not tested: a solution past the back-substitution's formats (its saturation is specified),
-  a `COMMIT` write that waits through the clearing sweep, and the cycle in which an adapt
-  reset clears `SOLVER_STATUS.FAULT`.
+- Not tested: a `COMMIT` write that waits through the clearing sweep, and the cycle in which
+  an adapt reset clears `SOLVER_STATUS.FAULT`.
+- The microarchitecture document clamps the back-substitution's row sum to a 32-bit word
+  without giving the word's unit. The unit test takes it in R LSB, in which the clamp never
+  decides an outcome that the Q4.14 saturation leaves open.
