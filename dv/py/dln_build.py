@@ -1,5 +1,6 @@
 # Build parameters from the file lists
 
+import importlib.util
 import re
 import sys
 from pathlib import Path
@@ -27,7 +28,6 @@ def small_build_parameter(name, unit_files):
 
 def load_script(path, name):
     """Import a script by its path, to reuse a unit test's own model."""
-    import importlib.util
     spec = importlib.util.spec_from_file_location(name, path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
