@@ -367,7 +367,8 @@ def write_build(folder, build):
                 # The saturating model must agree with the plain solution inside the formats
                 check = saturating_solution(r, z, live, n_aux)[4]
                 if np.max(np.abs(check - w)) > 1e-9 * max(1.0, np.max(np.abs(w))):
-                    sys.exit(f"prep: saturating model differs from the float solution, pair {index}")
+                    sys.exit(f"prep: saturating model differs from the float solution, "
+                             f"pair {index}")
 
                 # Write the rows, then the float solution with one bound for both parts
                 write_rows(f, r, z, n_aux)
@@ -411,7 +412,8 @@ def write_build(folder, build):
                 for key in found:
                     sat[key] += found[key]
                 sat["exact"] += int(np.sum(exact))
-                sat["near"] += int(np.sum(~exact[sel] & (np.abs(want[sel]) + bound[sel] >= WGT_MAX)))
+                near = ~exact[sel] & (np.abs(want[sel]) + bound[sel] >= WGT_MAX)
+                sat["near"] += int(np.sum(near))
                 stats["problems"] += 1
 
                 # Write the rows, then the expected weights with a bound per part

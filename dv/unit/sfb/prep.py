@@ -366,7 +366,8 @@ def write_stimulus(out, n_user):
         arrays[f"tag{beam}"] = np.array([e[0] for e in expect[beam]], dtype=np.uint64)
         arrays[f"model{beam}"] = np.array([e[1] for e in expect[beam]])
         arrays[f"input{beam}"] = np.array([e[2] for e in expect[beam]])
-        names = sorted({SIGNAL_NAMES[beam_signals(number)[beam]] for number in range(len(timelines))})
+        kinds = {beam_signals(number)[beam] for number in range(len(timelines))}
+        names = sorted(SIGNAL_NAMES[kind] for kind in kinds)
         arrays[f"signal{beam}"] = np.array(", ".join(names))
     arrays["n_user"] = np.array(N_USER)
     np.savez(out / "expect.npz", **arrays)
