@@ -23,6 +23,8 @@ rtl/dln_canc.sv
 rtl/dln_power.sv
 rtl/dln_ifft32_stage.sv
 rtl/dln_ifft32.sv
+rtl/dln_sfb_ola_weight.sv
+rtl/dln_sfb_ola_sum.sv
 rtl/dln_sfb_ola.sv
 rtl/dln_sfb_skid.sv
 rtl/dln_sfb_chan.sv
