@@ -18,6 +18,10 @@ module dln_sfb_ola
   localparam int unsigned N_WEIGHT_PART = 2;
   localparam int unsigned PART_GROUPS = TAP_GRP / N_WEIGHT_PART;
 
+  if (PART_GROUPS * N_WEIGHT_PART != TAP_GRP) begin : g_param_check
+    $error("dln_sfb_ola needs TAP_GRP to split evenly between the weighting parts");
+  end
+
   dln_sfb_acc_t [TAP_GRP-1:0] weight_sum_prod;
 
   // Weight the tap groups

@@ -225,12 +225,18 @@ synthesized are as follows.
 | wbank | dln_wbank (N_ELEM=8, N_USER=2, N_AUX=4) | 22,733 | not run |
 | afb_fft | dln_afb_fft | 27,335 | not run |
 | sfb_ifft | dln_ifft32 | 25,100 | not run |
-| sfb_ola | dln_sfb_ola | 45,560 | over 40,000 cells |
+| sfb_weight_lo | dln_sfb_ola_weight (FIRST_GROUP=0, N_GROUP=8) | 22,222 | not run |
+| sfb_weight_hi | dln_sfb_ola_weight (FIRST_GROUP=8, N_GROUP=8) | 22,913 | not run |
+| sfb_ola_sum | dln_sfb_ola_sum | 4,354 (16 of them macros) | not run |
 | afb_branch | dln_afb_branch | 59,538 | over 40,000 cells |
 
-The synthesis overlap-add (`dln_sfb_ola`) and the analysis polyphase branch
-(`dln_afb_branch`) have no parameter and no sub-block to split them by, so they cannot be
-laid out until their RTL is split. The blocks cordic_rot, cordic_vec, qrd_bsub,
+The synthesis overlap-add (`dln_sfb_ola`, 45,560 cells whole) is laid out as its three
+sub-blocks, which together hold all of its logic: two tap-group weighting blocks of eight
+groups each, which differ only in their coefficients, and the partial-sum block with the
+RAM, the adders and the output rounding. Each weighting block rounds the inverse FFT
+outputs for itself, so that it can be laid out alone. The analysis polyphase branch
+(`dln_afb_branch`) has no parameter and no sub-block to split it by, so it cannot be laid
+out until its RTL is split. The blocks cordic_rot, cordic_vec, qrd_bsub,
 canc_beam and cmac_sum were not synthesized or laid out. The
 solver's boundary and internal cells and its control, with the cell array, are not in
 the list, because only their parts fit under 40,000 cells.
