@@ -104,7 +104,7 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 599 of 599 line points (100.0%), 498 of 499 branch points (99.8%) | merged into the same figure | `make coverage` |
 | Cover points of the test plan hit | every one, or listed with a reason | 56 of 56, none listed | merged into the same figure | `make coverage` |
 | Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.003 and +0.005 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
-| Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +125 ps (worst unit, sfb) | +222 ps (whole block) | `make synth` |
+| Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +198 ps (worst unit, ingress) | +222 ps (whole block, before the overlap-add split) | `make synth` |
 | Formal proofs of the deskew FIFO, skid buffer, commit controller, AXI loader and issue schedule | every property proved | 5 proofs, all unbounded, and their 5 cover tasks reached | the same proofs, at their own small sizes | `make formal` |
 | One-line RTL mutants caught | each killed, proved equivalent, or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived, none survive | the same table, whose tests are unit tests | `make mutants` |
 
@@ -125,7 +125,7 @@ build and 72 in the small build).
 | cmac_sum (one 32-term beam sum) | 164,767 | 0 | 211 ps |
 | canc (one beam) | 88,598 | 12 | 589 ps |
 | power (four beams) | 48,658 | 0 | 592 ps |
-| sfb (one beam) | 59,442 | 16 | 125 ps |
+| sfb (one beam) | 59,315 | 16 | 275 ps |
 | wbank, large build | 60,208 | 553 | 206 ps |
 | wbank, small build | 22,201 | 73 | 321 ps |
 | snap | 13,597 | 56 | 825 ps |
@@ -142,6 +142,13 @@ twiddle product as in the sfb unit. A flat run of the whole small build was trie
 stopped after 33 minutes, because Yosys already held 8.6 GB in coarse optimization, before
 technology mapping multiplies the netlist, and the machine has 23 GB for several runs.
 
+The sfb unit and the synthesis channel were synthesized again after the overlap-add was
+split. Their worst path is still the inverse FFT twiddle product, which the split does not
+touch, and its slack moved from 125 ps to 275 ps in the sfb unit and from 222 ps to 66 ps in
+the channel, because ABC maps each flattened unit as one netlist. The whole block and the
+gate-level runs below have not been repeated since, so their figures are from the channel
+before the split.
+
 | Small build | Instances | Cells | Macros | Worst setup slack |
 | --- | --- | --- | --- | --- |
 | whole block, timed whole | 1 | 2,231,329 | 141 | 222 ps |
@@ -150,7 +157,7 @@ technology mapping multiplies the netlist, and the machine has 23 GB for several
 | comb control, timed with its 12 beam sums (comb_small) | 1 | 9,611 | 0 | 532 ps |
 | beam sum of 8 terms (cmac_small) | 12 | 40,905 | 0 | 224 ps |
 | qrd internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
-| synthesis channel (sfb_chan) | 2 | 58,272 | 16 | 222 ps |
+| synthesis channel (sfb_chan) | 2 | 58,135 | 16 | 66 ps |
 
 `make gates` simulates this netlist. Taken whole it would fit neither simulator in 10 GB, so
 the four repeated arithmetic parts in `GATES_RTL` are simulated from their RTL inside the
