@@ -221,6 +221,11 @@ position ``n`` in frame ``m - 1``. Group 15 starts a new sum and group 0 complet
 frames only, so a block that is made from complete frames is correct whatever came before
 it.
 
+The multipliers are split into two weighting blocks of eight tap groups each
+(``dln_sfb_ola_weight``), and a third block (``dln_sfb_ola_sum``) holds the partial-sum
+RAM, the adders and the output rounding, so that each part can be laid out alone. Each
+weighting block rounds the inverse FFT points for itself.
+
 .. list-table:: Word widths
    :header-rows: 1
 
