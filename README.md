@@ -105,7 +105,7 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | Cover points of the test plan hit | every one, or listed with a reason | 56 of 56, none listed | merged into the same figure | `make coverage` |
 | Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.002 and +0.003 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
 | Back-substitution solutions past the formats not saturated as specified | none | none of 2,401 weight parts | none of 1,205 | `make unit-qrd_bsub` |
-| Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +125 ps (worst unit, sfb) | +222 ps (whole block) | `make synth` |
+| Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +198 ps (worst unit, ingress) | +222 ps (whole block, before the overlap-add split) | `make synth` |
 | Formal proofs of the deskew FIFO, skid buffer, commit controller, AXI loader and issue schedule | every property proved | 5 proofs, all unbounded, and their 5 cover tasks reached | the same proofs, at their own small sizes | `make formal` |
 | One-line RTL mutants caught | each killed, proved equivalent, or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived, none survive | the same table, whose tests are unit tests | `make mutants` |
 
@@ -126,7 +126,7 @@ build and 72 in the small build).
 | cmac_sum (one 32-term beam sum) | 164,767 | 0 | 211 ps |
 | canc (one beam) | 88,598 | 12 | 589 ps |
 | power (four beams) | 48,658 | 0 | 592 ps |
-| sfb (one beam) | 59,442 | 16 | 125 ps |
+| sfb (one beam) | 59,315 | 16 | 275 ps |
 | wbank, large build | 60,208 | 553 | 206 ps |
 | wbank, small build | 22,201 | 73 | 321 ps |
 | snap | 13,597 | 56 | 825 ps |
@@ -143,6 +143,13 @@ twiddle product as in the sfb unit. A flat run of the whole small build was trie
 stopped after 33 minutes, because Yosys already held 8.6 GB in coarse optimization, before
 technology mapping multiplies the netlist, and the machine has 23 GB for several runs.
 
+The sfb unit and the synthesis channel were synthesized again after the overlap-add was
+split. Their worst path is still the inverse FFT twiddle product, which the split does not
+touch, and its slack moved from 125 ps to 275 ps in the sfb unit and from 222 ps to 66 ps in
+the channel, because ABC maps each flattened unit as one netlist. The whole block and the
+gate-level runs below have not been repeated since, so their figures are from the channel
+before the split.
+
 | Small build | Instances | Cells | Macros | Worst setup slack |
 | --- | --- | --- | --- | --- |
 | whole block, timed whole | 1 | 2,231,329 | 141 | 222 ps |
@@ -151,7 +158,7 @@ technology mapping multiplies the netlist, and the machine has 23 GB for several
 | comb control, timed with its 12 beam sums (comb_small) | 1 | 9,611 | 0 | 532 ps |
 | beam sum of 8 terms (cmac_small) | 12 | 40,905 | 0 | 224 ps |
 | qrd internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
-| synthesis channel (sfb_chan) | 2 | 58,272 | 16 | 222 ps |
+| synthesis channel (sfb_chan) | 2 | 58,135 | 16 | 66 ps |
 
 `make gates` simulates this netlist. Taken whole it would fit neither simulator in 10 GB, so
 the four repeated arithmetic parts in `GATES_RTL` are simulated from their RTL inside the
@@ -226,12 +233,18 @@ synthesized are as follows.
 | wbank | dln_wbank (N_ELEM=8, N_USER=2, N_AUX=4) | 22,733 | not run |
 | afb_fft | dln_afb_fft | 27,335 | not run |
 | sfb_ifft | dln_ifft32 | 25,100 | not run |
-| sfb_ola | dln_sfb_ola | 45,560 | over 40,000 cells |
+| sfb_weight_lo | dln_sfb_ola_weight (FIRST_GROUP=0, N_GROUP=8) | 22,222 | not run |
+| sfb_weight_hi | dln_sfb_ola_weight (FIRST_GROUP=8, N_GROUP=8) | 22,913 | not run |
+| sfb_ola_sum | dln_sfb_ola_sum | 4,354 (16 of them macros) | not run |
 | afb_branch | dln_afb_branch | 59,538 | over 40,000 cells |
 
-The synthesis overlap-add (`dln_sfb_ola`) and the analysis polyphase branch
-(`dln_afb_branch`) have no parameter and no sub-block to split them by, so they cannot be
-laid out until their RTL is split. The blocks cordic_rot, cordic_vec, qrd_bsub,
+The synthesis overlap-add (`dln_sfb_ola`, 45,560 cells whole) is laid out as its three
+sub-blocks, which together hold all of its logic: two tap-group weighting blocks of eight
+groups each, which differ only in their coefficients, and the partial-sum block with the
+RAM, the adders and the output rounding. Each weighting block rounds the inverse FFT
+outputs for itself, so that it can be laid out alone. The analysis polyphase branch
+(`dln_afb_branch`) has no parameter and no sub-block to split it by, so it cannot be laid
+out until its RTL is split. The blocks cordic_rot, cordic_vec, qrd_bsub,
 canc_beam and cmac_sum were not synthesized or laid out. The
 solver's boundary and internal cells and its control, with the cell array, are not in
 the list, because only their parts fit under 40,000 cells.
