@@ -90,7 +90,12 @@ module dln_regfile
   localparam int unsigned POWER_INDEX_LSB = POWER_CANC_BIT + 1;
   localparam int unsigned POWER_BASE_LSB = POWER_INDEX_LSB + POWER_INDEX_W;
   localparam int unsigned HALF_W = TIME_W / 2;
-  localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {8'(N_SUB), 8'(N_AUX), 8'(N_USER), 8'(N_ELEM)};
+  localparam dln_build_reg_t BUILD_VALUE = '{
+      n_sub: BUILD_FIELD_W'(N_SUB),
+      n_aux: BUILD_FIELD_W'(N_AUX),
+      n_user: BUILD_FIELD_W'(N_USER),
+      n_elem: BUILD_FIELD_W'(N_ELEM)
+  };
 
   typedef struct packed {
     logic [N_AUX-1:0]         aux_sel;
@@ -283,9 +288,9 @@ module dln_regfile
       REG_COMMIT: read_data = commit_word_q;
       REG_CANCEL: read_data = cancel_word_q;
       REG_COMMIT_STATUS: begin
-        read_data[CSTAT_COMMIT_LSB+:4] = commit_code_q;
-        read_data[CSTAT_CANCEL_LSB+:4] = cancel_code_q;
-        read_data[CSTAT_SYNC_LSB+:4]   = sync_code_q;
+        read_data[CSTAT_COMMIT_LSB+:CSTAT_CODE_W] = commit_code_q;
+        read_data[CSTAT_CANCEL_LSB+:CSTAT_CODE_W] = cancel_code_q;
+        read_data[CSTAT_SYNC_LSB+:CSTAT_CODE_W]   = sync_code_q;
       end
       REG_PENDING: read_data = word_of(commit_regfile_pending);
       REG_AXI_OPEN: read_data = word_of(loader_regfile_open);

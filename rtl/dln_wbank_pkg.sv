@@ -81,10 +81,20 @@ package dln_wbank_pkg;
   localparam int unsigned TGT_BIT_MASK = 10;
   localparam int unsigned COMMIT_EPOCH_LSB = 16;
 
+  // BUILD fields
+  localparam int unsigned BUILD_FIELD_W = 8;
+  typedef struct packed {
+    logic [BUILD_FIELD_W-1:0] n_sub;
+    logic [BUILD_FIELD_W-1:0] n_aux;
+    logic [BUILD_FIELD_W-1:0] n_user;
+    logic [BUILD_FIELD_W-1:0] n_elem;
+  } dln_build_reg_t;
+
   // COMMIT_STATUS fields
   localparam int unsigned CSTAT_COMMIT_LSB = 0;
   localparam int unsigned CSTAT_CANCEL_LSB = 4;
   localparam int unsigned CSTAT_SYNC_LSB = 8;
+  localparam int unsigned CSTAT_CODE_W = $bits(dln_pkg::dln_code_e);
 
   // EPOCH_OTHER fields
   localparam int unsigned EPOCH_AUX_LSB = 0;
