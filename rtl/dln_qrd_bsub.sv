@@ -50,6 +50,7 @@ module dln_qrd_bsub
   localparam int unsigned ACC_W = TERM_W + 1 + $clog2(N_AUX);
   localparam int unsigned CLAMP_W = 2 * QRD_SPLIT_W;
   localparam int unsigned SCALED_W = CLAMP_W + QRD_RECIP_W + 1;
+  localparam int unsigned FINE_W = 3;
 
   typedef struct packed {
     dln_qrd_cpx_t              z;
@@ -121,7 +122,7 @@ module dln_qrd_bsub
   logic        [  QRD_EXP_W-1:0]               fin_shift_f3;
   logic signed [   SCALED_W-1:0]               fin_re_f4;
   logic signed [   SCALED_W-1:0]               fin_im_f4;
-  logic        [            2:0]               fin_shift_f4;
+  logic        [     FINE_W-1:0]               fin_shift_f4;
   logic signed [   SCALED_W-1:0]               fin_re_f5;
   logic signed [   SCALED_W-1:0]               fin_im_f5;
   sol_t                                        fin_sol_f6;
@@ -369,24 +370,24 @@ module dln_qrd_bsub
   always_ff @(posedge clk_i) begin
     logic signed [QRD_RECIP_W:0] mantissa;
     mantissa = $signed({1'b0, fin_recip_f1});
-    fin_part_f2[0] <= SCALED_W'($signed(fin_re_f1[CLAMP_W-1:16]) * mantissa);
-    fin_part_f2[1] <= SCALED_W'($signed({1'b0, fin_re_f1[15:0]}) * mantissa);
-    fin_part_f2[2] <= SCALED_W'($signed(fin_im_f1[CLAMP_W-1:16]) * mantissa);
-    fin_part_f2[3] <= SCALED_W'($signed({1'b0, fin_im_f1[15:0]}) * mantissa);
+    fin_part_f2[0] <= SCALED_W'($signed(fin_re_f1[CLAMP_W-1:QRD_SPLIT_W]) * mantissa);
+    fin_part_f2[1] <= SCALED_W'($signed({1'b0, fin_re_f1[QRD_SPLIT_W-1:0]}) * mantissa);
+    fin_part_f2[2] <= SCALED_W'($signed(fin_im_f1[CLAMP_W-1:QRD_SPLIT_W]) * mantissa);
+    fin_part_f2[3] <= SCALED_W'($signed({1'b0, fin_im_f1[QRD_SPLIT_W-1:0]}) * mantissa);
     fin_shift_f2   <= fin_shift_f1;
   end
 
   always_ff @(posedge clk_i) begin
-    fin_re_f3    <= ($signed(fin_part_f2[0]) <<< 16) + $signed(fin_part_f2[1]);
-    fin_im_f3    <= ($signed(fin_part_f2[2]) <<< 16) + $signed(fin_part_f2[3]);
+    fin_re_f3    <= ($signed(fin_part_f2[0]) <<< QRD_SPLIT_W) + $signed(fin_part_f2[1]);
+    fin_im_f3    <= ($signed(fin_part_f2[2]) <<< QRD_SPLIT_W) + $signed(fin_part_f2[3]);
     fin_shift_f3 <= fin_shift_f2;
   end
 
-  // Scale by the exponent in two steps
+  // Scale by the exponent in two steps, coarse then fine
   always_ff @(posedge clk_i) begin
-    fin_re_f4    <= fin_re_f3 >>> {fin_shift_f3[QRD_EXP_W-1:3], 3'b000};
-    fin_im_f4    <= fin_im_f3 >>> {fin_shift_f3[QRD_EXP_W-1:3], 3'b000};
-    fin_shift_f4 <= fin_shift_f3[2:0];
+    fin_re_f4    <= fin_re_f3 >>> {fin_shift_f3[QRD_EXP_W-1:FINE_W], FINE_W'(0)};
+    fin_im_f4    <= fin_im_f3 >>> {fin_shift_f3[QRD_EXP_W-1:FINE_W], FINE_W'(0)};
+    fin_shift_f4 <= fin_shift_f3[FINE_W-1:0];
   end
 
   always_ff @(posedge clk_i) begin
