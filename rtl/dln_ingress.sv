@@ -28,7 +28,6 @@ module dln_ingress
     output dln_side_t                  ingress_afb_side,
     output dln_timebase_t              ingress_wbank_time,
     output logic                       ingress_wbank_sync_event,
-    output logic                       ingress_wbank_release,
     output logic                       ingress_wbank_aligning,
     output logic                       ingress_wbank_cal_sel,
     output logic                       ingress_wbank_cal_applied,
@@ -66,7 +65,6 @@ module dln_ingress
   logic                             frame_open;
   logic                             all_marked;
   logic                             release_d;
-  logic                             release_q;
   logic         [       N_ELEM-1:0] lane_en_q;
   logic         [MARK_PERIOD_W-1:0] mark_smear_1;
   logic         [MARK_PERIOD_W-1:0] mark_smear_2;
@@ -152,11 +150,9 @@ module dln_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= ALIGN_IDLE;
-      release_q <= 1'b0;
+      state_q <= ALIGN_IDLE;
     end else begin
-      state_q   <= state_d;
-      release_q <= release_d;
+      state_q <= state_d;
     end
   end
 
@@ -341,7 +337,6 @@ module dln_ingress
   assign ingress_wbank_time.gen = gen_q;
   assign ingress_wbank_time.now = now_p0;
   assign ingress_wbank_sync_event = sync_take;
-  assign ingress_wbank_release = release_q;
   assign ingress_wbank_aligning = sync_take | (state_q == ALIGN_HOLD) |
       (state_q == ALIGN_SEARCH) | (state_q == ALIGN_PRIME);
   assign ingress_wbank_cal_sel = cal_sel_q;

@@ -89,7 +89,6 @@ module dln_top
   dln_side_t                                                      ingress_afb_side;
   dln_timebase_t                                                  ingress_wbank_time;
   logic                                                           ingress_wbank_sync_event;
-  logic                                                           ingress_wbank_release;
   logic                                                           ingress_wbank_aligning;
   logic                                                           ingress_wbank_cal_sel;
   logic                                                           ingress_wbank_cal_applied;
@@ -194,7 +193,6 @@ module dln_top
       .ingress_afb_side              (ingress_afb_side),
       .ingress_wbank_time            (ingress_wbank_time),
       .ingress_wbank_sync_event      (ingress_wbank_sync_event),
-      .ingress_wbank_release         (ingress_wbank_release),
       .ingress_wbank_aligning        (ingress_wbank_aligning),
       .ingress_wbank_cal_sel         (ingress_wbank_cal_sel),
       .ingress_wbank_cal_applied     (ingress_wbank_cal_applied),
@@ -429,7 +427,6 @@ module dln_top
       .wbank_init_done               (wbank_init_done),
       .ingress_wbank_time            (ingress_wbank_time),
       .ingress_wbank_sync_event      (ingress_wbank_sync_event),
-      .ingress_wbank_release         (ingress_wbank_release),
       .ingress_wbank_aligning        (ingress_wbank_aligning),
       .ingress_wbank_cal_sel         (ingress_wbank_cal_sel),
       .ingress_wbank_cal_applied     (ingress_wbank_cal_applied),

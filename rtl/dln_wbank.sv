@@ -59,7 +59,6 @@ module dln_wbank
 
     input dln_timebase_t              ingress_wbank_time,
     input logic                       ingress_wbank_sync_event,
-    input logic                       ingress_wbank_release,
     input logic                       ingress_wbank_aligning,
     input logic                       ingress_wbank_cal_sel,
     input logic                       ingress_wbank_cal_applied,
@@ -155,7 +154,7 @@ module dln_wbank
   logic                                    unused_inputs;
 
   assign unused_inputs = ^{s_apb_pstrb, s_apb_pprot, s_axi_wlast, s_axi_araddr, s_axi_arsize,
-                           s_axi_arburst, ingress_wbank_release};
+                           s_axi_arburst};
 
   // Applied pulses in target order
   assign target_commit_applied[N_USER:0] = comb_wbank_applied;

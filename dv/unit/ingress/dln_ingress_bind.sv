@@ -14,7 +14,7 @@ bind dln_ingress dln_ingress_chk #(
     .ingress_afb_data          (ingress_afb_data),
     .ingress_afb_side          (ingress_afb_side),
     .ingress_wbank_time        (ingress_wbank_time),
-    .ingress_wbank_release     (ingress_wbank_release),
+    .release_d                 (release_d),
     .ingress_wbank_aligning    (ingress_wbank_aligning),
     .ingress_wbank_cal_applied (ingress_wbank_cal_applied),
     .ingress_wbank_mask_applied(ingress_wbank_mask_applied),

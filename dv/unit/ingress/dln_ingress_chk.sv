@@ -16,7 +16,7 @@ module dln_ingress_chk
     input dln_cpx_t      [N_ELEM-1:0] ingress_afb_data,
     input dln_side_t                  ingress_afb_side,
     input dln_timebase_t              ingress_wbank_time,
-    input logic                       ingress_wbank_release,
+    input logic                       release_d,
     input logic                       ingress_wbank_aligning,
     input logic                       ingress_wbank_cal_applied,
     input logic                       ingress_wbank_mask_applied,
@@ -30,6 +30,7 @@ module dln_ingress_chk
 
   logic [3:0] settle_q;
   logic       settled;
+  logic       release_q;
 
   // Let the output pipeline fill after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -41,6 +42,15 @@ module dln_ingress_chk
   end
 
   assign settled = (settle_q == 4'(SETTLE));
+
+  // Mark the first cycle of each new timeline, when the reloaded time base shows
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= release_d;
+    end
+  end
 
   // Check the state encoding
   a_state_legal :
@@ -94,28 +104,28 @@ module dln_ingress_chk
       !(ingress_wbank_time.running && ingress_wbank_aligning));
   a_time_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ingress_wbank_time.running && !ingress_wbank_release |->
+      ingress_wbank_time.running && !release_q |->
       ingress_wbank_time.now == $past(
       ingress_wbank_time.now
   ) + TIME_W'(1));
   a_release_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ingress_wbank_release |-> ingress_wbank_time.now[SLOT_W-1:0] == '0);
+      release_q |-> ingress_wbank_time.now[SLOT_W-1:0] == '0);
   a_gen_changes_at_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_time.gen != $past(
       ingress_wbank_time.gen
-  ) |-> ingress_wbank_release);
+  ) |-> release_q);
 
   // Check the release: two cycles after the last marked beat, and only from alignment
   a_release_after_aligning :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_release |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_q |-> $past(
       ingress_wbank_aligning
   ));
   a_release_two_cycles :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      search && all_marked && !restart && !sync_take ##1 !sync_take |=> ingress_wbank_release);
+      search && all_marked && !restart && !sync_take ##1 !sync_take |=> release_q);
   a_release_cause :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_release |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_q |-> $past(
       search && all_marked && !restart && !sync_take, 2
   ));
 
@@ -142,7 +152,7 @@ module dln_ingress_chk
 
   // Test plan cover points
   c_release :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_wbank_release);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_q);
   c_resync_running :
   cover property (@(posedge clk_i) disable iff (!rst_ni) sync_take && live);
   c_cal_applied :

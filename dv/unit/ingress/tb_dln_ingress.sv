@@ -61,6 +61,7 @@ module tb_dln_ingress;
   dln_timebase_t                          time_base;
   logic                                   sync_event;
   logic                                   release_pulse;
+  logic          [ GEN_W-1:0]             release_gen_q;
   logic                                   aligning;
   logic                                   cal_sel;
   logic                                   cal_applied;
@@ -95,7 +96,6 @@ module tb_dln_ingress;
       .ingress_afb_side              (out_side),
       .ingress_wbank_time            (time_base),
       .ingress_wbank_sync_event      (sync_event),
-      .ingress_wbank_release         (release_pulse),
       .ingress_wbank_aligning        (aligning),
       .ingress_wbank_cal_sel         (cal_sel),
       .ingress_wbank_cal_applied     (cal_applied),
@@ -107,6 +107,17 @@ module tb_dln_ingress;
       .ingress_wbank_link_drop       (link_drop),
       .ingress_wbank_missed_mark     (missed_mark)
   );
+
+  // Find the release on the time base, whose generation steps there and nowhere else
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_gen_q <= '0;
+    end else begin
+      release_gen_q <= time_base.gen;
+    end
+  end
+
+  assign release_pulse = time_base.gen != release_gen_q;
 
   // Bookkeeping
   longint cycle = 0;

@@ -61,7 +61,6 @@ module dln_wbank_chk
     input logic                 ingress_wbank_mask_applied,
     input dln_pend_t [N_USER:0] wbank_comb_pend,
     input logic      [N_USER:0] comb_wbank_applied,
-    input logic                 ingress_wbank_release,
 
     input logic [  N_TGT-1:0]              commit_loader_pending,
     input logic [  N_TGT-1:0]              commit_loader_accept,

@@ -164,7 +164,6 @@ module tb_wbank_env
       .wbank_init_done               (init_done),
       .ingress_wbank_time            (time_base),
       .ingress_wbank_sync_event      (ing_sync_q),
-      .ingress_wbank_release         (ing_release_q),
       .ingress_wbank_aligning        (ing_aligning_q),
       .ingress_wbank_cal_sel         (ing_cal_sel_q),
       .ingress_wbank_cal_applied     (ing_cal_applied_q),
