@@ -123,10 +123,13 @@ formal:
 # One-line RTL mutants, each on its own copy of rtl/ (dv/mutants/table.tsv). Each mutant builds
 # with two compile jobs and then simulates on one thread, so three quarters of the cores run mutants.
 MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) * 3 / 4 )))
+# MUTANT_ROWS=m07,m10 runs only those rows
+MUTANT_ROWS ?=
 
 .PHONY: mutants
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --make-jobs 2 --build $(BUILD)
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --make-jobs 2 --build $(BUILD) \
+	  $(if $(MUTANT_ROWS),--only $(MUTANT_ROWS))
 
 clean:
 	rm -rf $(BUILD)

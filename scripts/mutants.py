@@ -89,6 +89,7 @@ def skip_mask(lines):
     skip = [False] * len(lines)
     macro = []
     statement = None
+    depth = 0
     constant = False
     for number, line in enumerate(lines):
         code = code_part(line).strip()
@@ -124,12 +125,28 @@ def skip_mask(lines):
                 if re.match(r"^[^;]*?\)\s*begin\s*:\s*g_", rest):
                     statement = "generate"
                 elif re.match(r"^if\s*\(\s*!\s*rst_n\w*\s*\)", code):
-                    statement = "decl"
+                    statement = "reset" if code.endswith("begin") else "decl"
+                    depth = 0
             elif re.match(r"^(localparam|parameter)\b", code):
                 statement = "constant"
             elif DECL_START.match(code) or re.match(r"^for\s*\(", code) or CONSTANT_ROW.match(code):
                 statement = "decl"
         if statement is None:
+            continue
+
+        # A reset branch ends at the end that closes its begin, and the else if after it stays
+        if statement == "reset":
+            closed = None
+            for match in re.finditer(r"\b(begin|end)\b", code):
+                depth += 1 if match.group(1) == "begin" else -1
+                if depth == 0:
+                    closed = match.end()
+                    break
+            if closed is not None:
+                statement = None
+                skip[number] = not re.search(r"\bif\b", code[closed:])
+            else:
+                skip[number] = True
             continue
         skip[number] = True
         if statement == "typedef":
