@@ -430,7 +430,7 @@ Drawing rows
 ``python3 scripts/mutants.py draw`` lists every line of ``rtl/*.sv`` that an operator can
 change. It leaves out the generated prototype package, the synthesis-only macro branches
 of the RAM wrappers, declarations, constant tables and constant functions, loop headers,
-generate conditions and flop reset conditions. Each line is classed as control
+generate conditions and flop reset branches. Each line is classed as control
 (conditions, enables, handshakes, state, counters and addresses) or data. ``shuf`` orders
 the lines with the committed random source ``dv/mutants/random_source.bin``, and the first
 15 lines of each class are taken. The operator of a line is drawn, seeded by its file,
@@ -496,8 +496,8 @@ Results
      - 0
      - 0
    * - ``unit-ingress``
-     - 5
      - 4
+     - 3
      - 1
      - 0
      - 0
@@ -526,8 +526,8 @@ Results
      - 1
      - 0
    * - ``unit-wbank``
+     - 5
      - 4
-     - 3
      - 1
      - 0
      - 0
@@ -566,6 +566,15 @@ frames that clip nowhere the model is first checked against the float transform.
 the mutant, 1,648 of 34,112 parts differ, and the unmodified RTL matches on all of them
 (``python3 scripts/mutants.py run --only m32``). The table above gives the result column
 of every current row.
+
+m19 tied the ingress release flop high. The flop only drove a weight bank input that
+nothing read, so both were removed, m19 lost its line, and m36 was drawn in its place. The
+first draw for it took a line inside a flop's reset branch, because the script stopped
+skipping a reset branch at the branch's first ``begin``. That is how m22 and m23 entered
+the table. The script now skips a reset branch up to the ``end`` that closes it, and the
+row was drawn again before it was run. m36 ties the low-half compare of the commit
+controller's time comparison to zero, and the weight bank test kills it. m10 follows its
+line after the widths there were named (``make mutants MUTANT_ROWS=m10,m36``, both killed).
 
 A full run of the table took 21 minutes of wall time and 67 minutes of CPU time on an
 8-core machine shared with other jobs (load average about 15), against a target of 15

@@ -63,7 +63,8 @@ suite without instrumentation for quick runs and ends with a pass and fail count
 the command above. `make formal` runs the SymbiYosys proofs of the deskew FIFO, skid buffer,
 commit controller, AXI loader and issue schedule (all unbounded). `make mutants` runs the
 table of 30 deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a copy of
-`rtl/` against the test that must catch it. `make proto` regenerates the prototype table,
+`rtl/` against the test that must catch it, and `MUTANT_ROWS=m07,m10` runs only the rows
+named. `make proto` regenerates the prototype table,
 and `make synth` runs the RAM wrapper check (`make ram-check`) and the unit synthesis and
 timing. `make gates` takes the small build's synthesized netlist to gate level, with the
 repeated arithmetic parts named in `GATES_RTL` simulated from their RTL (see the synthesis
