@@ -17,7 +17,6 @@ module dln_sfb_ola
 
   localparam int unsigned VAL_SUM_W = FFT_W + 1;
   localparam int unsigned MUL_W = VAL_W + PROTO_W;
-  localparam int unsigned OUT_SUM_W = ACC_W + 1;
   localparam int unsigned Z_WORD_W = (TAP_GRP - 1) * unsigned'($bits(dln_sfb_acc_t));
 
   typedef struct packed {
@@ -56,19 +55,6 @@ module dln_sfb_ola
   // Scale a coefficient product to the accumulator
   function automatic logic signed [ACC_W-1:0] scale_prod(input logic signed [MUL_W-1:0] value);
     scale_prod = ACC_W'(value >>> PROD_SHIFT);
-  endfunction
-
-  // Round the finished sum to a 16-bit sample and clip it
-  function automatic logic signed [SAMPLE_W-1:0] round_out(input logic signed [ACC_W-1:0] value);
-    logic signed [OUT_SUM_W-1:0] scaled;
-    scaled = (OUT_SUM_W'(value) + OUT_SUM_W'(1 << (GUARD_W - 1))) >>> GUARD_W;
-    if (scaled > OUT_SUM_W'((1 << (SAMPLE_W - 1)) - 1)) begin
-      round_out = $signed({1'b0, {(SAMPLE_W - 1) {1'b1}}});
-    end else if (scaled < -OUT_SUM_W'(1 << (SAMPLE_W - 1))) begin
-      round_out = $signed({1'b1, {(SAMPLE_W - 1) {1'b0}}});
-    end else begin
-      round_out = $signed(scaled[SAMPLE_W-1:0]);
-    end
   endfunction
 
   // Scale both inverse FFT outputs to the multiplier width
@@ -128,8 +114,8 @@ module dln_sfb_ola
 
   // Round the finished sample of group 0
   always_ff @(posedge clk_i) begin
-    out_p4.re <= round_out(sum_p3[0].re);
-    out_p4.im <= round_out(sum_p3[0].im);
+    out_p4.re <= dln_saturate(dln_round_shift(dln_wide_t'(sum_p3[0].re), GUARD_W));
+    out_p4.im <= dln_saturate(dln_round_shift(dln_wide_t'(sum_p3[0].im), GUARD_W));
   end
 
   // Carry the position
