@@ -116,8 +116,9 @@ generation match. Each reports the application with a one-cycle pulse, and the c
 retires the entry once every target has reported.
 
 The ingress exports the time base (``running``, ``gen`` and the time of the sample popped
-in the current cycle) and pulses at each sync pulse and release, which the controller
-uses for its checks and for the re-sync cancellations.
+in the current cycle) and a pulse at each sync pulse, which the controller uses for its
+checks and for the re-sync cancellations. The controller takes no action at a release,
+so a release shows only as a new ``gen``.
 
 Solver back-substitution
 ------------------------
