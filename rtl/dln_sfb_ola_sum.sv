@@ -14,7 +14,6 @@ module dln_sfb_ola_sum
     output logic     [SLOT_W-1:0] out_slot_o
 );
 
-  localparam int unsigned OUT_SUM_W = ACC_W + 1;
   localparam int unsigned Z_WORD_W = (TAP_GRP - 1) * unsigned'($bits(dln_sfb_acc_t));
 
   typedef dln_sfb_acc_t [TAP_GRP-1:1] partial_t;
@@ -28,19 +27,6 @@ module dln_sfb_ola_sum
   logic         [  SLOT_W-1:0] slot_p4;
   partial_t                    partial_rd;
   logic         [Z_WORD_W-1:0] partial_rd_word;
-
-  // Round the finished sum to a 16-bit sample and clip it
-  function automatic logic signed [SAMPLE_W-1:0] round_out(input logic signed [ACC_W-1:0] value);
-    logic signed [OUT_SUM_W-1:0] scaled;
-    scaled = (OUT_SUM_W'(value) + OUT_SUM_W'(1 << (GUARD_W - 1))) >>> GUARD_W;
-    if (scaled > OUT_SUM_W'((1 << (SAMPLE_W - 1)) - 1)) begin
-      round_out = $signed({1'b0, {(SAMPLE_W - 1) {1'b1}}});
-    end else if (scaled < -OUT_SUM_W'(1 << (SAMPLE_W - 1))) begin
-      round_out = $signed({1'b1, {(SAMPLE_W - 1) {1'b0}}});
-    end else begin
-      round_out = $signed(scaled[SAMPLE_W-1:0]);
-    end
-  endfunction
 
   // Partial sums of the 15 older tap groups, one word per position
   dln_ram_1r1w #(
@@ -70,8 +56,8 @@ module dln_sfb_ola_sum
 
   // Round the finished sample of group 0
   always_ff @(posedge clk_i) begin
-    out_p4.re <= round_out(sum_p3[0].re);
-    out_p4.im <= round_out(sum_p3[0].im);
+    out_p4.re <= dln_saturate(dln_round_shift(dln_wide_t'(sum_p3[0].re), GUARD_W));
+    out_p4.im <= dln_saturate(dln_round_shift(dln_wide_t'(sum_p3[0].im), GUARD_W));
   end
 
   // Carry the position
