@@ -44,6 +44,7 @@
 `include "ctl_cancel.svh"
 `include "ctl_resync.svh"
 `include "ctl_resync_fast.svh"
+`include "ctl_reset_commit.svh"
 `include "ctl_regs.svh"
 `include "ctl_steer.svh"
 `include "adp_base.svh"
@@ -63,6 +64,7 @@
 `include "adp_fastrestart.svh"
 `include "adp_soak.svh"
 `include "adp_auxsel_hold.svh"
+`include "adp_fault_clear.svh"
 
 // Reset, register map, power meter and lane slip tests
 `include "dp_lane_base.svh"
