@@ -157,6 +157,15 @@ Top-level tests
    * - ``ctl_resync_fast``
      - both
      - The same with a release that overtakes the entry's frame
+   * - ``ctl_reset_commit``
+     - both
+     - ``COMMIT`` and ``CANCEL`` writes set up during reset and at directed and seeded points
+       of the clearing sweep up to its last cycle, and cut by a reset in their access phase
+       while a commit is pending: ``pready`` and ``pslverr`` low until ``INIT_DONE``,
+       completion in the first cycle with ``INIT_DONE`` high plus the check wait state,
+       ``PSLVERR``, codes, read-back, ``PENDING``, epochs and interrupt bits against the
+       reference model, nothing applied on the next timeline, and a commit accepted after the
+       next alignment
    * - ``ctl_steer``
      - both
      - Steered beams from the scene and host models against the float chain
@@ -224,6 +233,16 @@ Top-level tests
        selection after 256 updates. A solver fed the written selection passes at 256
        updates, because its memory of snapshots from before the write still holds the
        weights near the optimum, and fails by 13 to 17 dB at 640 updates
+   * - ``adp_fault_clear``
+     - both
+     - ``SOLVER_STATUS.FAULT`` of beams faulted by a burst, read back to back while it clears:
+       in the first read after an ``ADAPT_CTRL`` reset (set up two cycles after the write),
+       for an auxiliary switch that restarts one beam after frame ``T`` has entered and before
+       frame ``T`` must have left the beamformer, with the other beams' ``FAULT`` unchanged,
+       and for a calibration commit between one and three rounds after the restart frame
+       (tag ``T + 240``) has left the beamformer. A frame has left the beamformer at least 240
+       cycles before the beat of its last sample leaves the block, because that beat needs the
+       15 frames after it
 
 The adaptive checks in ``dv/py`` fit the weights the block applies from its output and
 compare the output SINR with the Wiener optimum per subband (computed without the desired

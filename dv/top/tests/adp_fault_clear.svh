@@ -225,6 +225,8 @@ class adp_fault_clear extends adp_restart_base;
                               "beam %0d never presented the last beat of the restart frame", b)));
       check_clear("calibration", b, first_cycle, env.model.cycle_of(cal_time + HISTORY + 15) + ROUND,
                   present - HISTORY + 3 * ROUND, longint'(env.cycle()), origin);
+      expect_reg(REG_SOLVER_STATUS + 12'(4 * b), 32'd1 << STATUS_WAITING, $sformatf(
+                 "SOLVER_STATUS[%0d] after the calibration restart", b));
     end
   endtask
 

@@ -10,7 +10,7 @@ class ctl_reset_commit extends ctl_base;
   bit watching;
   int closed_checks;
   int closed_errors;
-  longint first_lane_take;
+  longint latest_request = -1;
 
   // Check PREADY, PSLVERR and PRDATA from the fall of reset to the end of the sweep
   task watch_apb();
@@ -143,8 +143,9 @@ class ctl_reset_commit extends ctl_base;
         end else begin
           wait (env.sys.rst_n === 1'b1);
           access_at(env.reset_release_cycle + offset, write, addr, word, rdata, slverr);
-          dln_report::check_eq(longint'(env.apb.setup_cycle) - env.reset_release_cycle, offset, {
-                               label, ": setup cycle after the release"});
+          if (offset > 0)
+            dln_report::check_eq(longint'(env.apb.setup_cycle) - env.reset_release_cycle, offset,
+                                 {label, ": setup cycle after the release"});
         end
       end
     join
@@ -152,6 +153,9 @@ class ctl_reset_commit extends ctl_base;
     check_done(label, request);
     check_lane_open(label);
     if (request) begin
+      longint done_after = longint'(env.apb.done_cycle) - env.reset_release_cycle;
+      if (offset < OPEN_AFTER_RELEASE - 1 && done_after > latest_request)
+        latest_request = done_after;
       judge_request(label, addr, word, slverr, 0);
       check_request_result(label, addr, word);
     end else begin
@@ -171,8 +175,8 @@ class ctl_reset_commit extends ctl_base;
 
   // A request in its access phase when rst_ni falls, with a commit pending and the time base
   // running; the request completes after the sweep as if it had started then
-  task interrupted_request(string label, bit [11:0] addr, bit [31:0] word, int reset_cycles,
-                           longint new_sync_time);
+  task interrupted_request(string label, string key, bit [11:0] addr, bit [31:0] word,
+                           int reset_cycles, longint new_sync_time);
     bit [31:0] rdata;
     bit slverr;
     longint pending_time;
@@ -204,6 +208,8 @@ class ctl_reset_commit extends ctl_base;
         $sformatf("%s: the request was not set up before the reset", label)
     ));
     check_done(label, 1);
+    dln_report::measure($sformatf("%s_done_cycles", key), real'(longint'(env.apb.done_cycle) -
+                                                                env.reset_release_cycle));
     check_lane_open(label);
     judge_request(label, addr, word, slverr, 0);
     check_request_result(label, addr, word);
@@ -219,7 +225,7 @@ class ctl_reset_commit extends ctl_base;
   virtual task run();
     bit [31:0] commit_word = 32'h1 | (32'd1 << TGT_AUX) | (32'(8'h5A) << EPOCH_LSB);
     bit [31:0] cancel_word = 32'h1 | (32'd1 << TGT_CAL);
-    int offsets[$] = '{-2, 2, 7, 20, 31, 32, 33, 34};
+    int offsets[$] = '{-2, 1, 7, 20, 31, 32, 33, 34};
     longint base_time = 64'h0000_0002_0000_0000;
     longint commit_time;
     bit [31:0] value;
@@ -233,7 +239,10 @@ class ctl_reset_commit extends ctl_base;
     env.lanes.start();
     env.wait_cycles(30);
 
-    // Requests and a read set up during reset and at every point of the sweep
+    // Add setup points drawn from the seed, from reset to past the sweep
+    repeat (4) offsets.push_back(int'(env.rng.below(44)) - 2);
+
+    // Requests and a read set up during reset and at points of the sweep
     dln_report::note("ctl_reset_commit: requests through reset and the sweep");
     foreach (offsets[i]) begin
       int reset_cycles = 2 + int'(env.rng.below(6));
@@ -246,10 +255,13 @@ class ctl_reset_commit extends ctl_base;
                      reset_cycles);
     end
 
+    dln_report::measure("sweep_request_done_cycles", real'(latest_request));
+
     // Requests cut by a reset while the time base runs and a commit is pending
     dln_report::note("ctl_reset_commit: requests cut by a reset");
-    interrupted_request("held commit", REG_COMMIT, 32'h2 | (32'(8'h21) << EPOCH_LSB), 3, base_time);
-    interrupted_request("held cancel", REG_CANCEL, 32'h1, 5, base_time + 64'h1000);
+    interrupted_request("held commit", "held_commit", REG_COMMIT, 32'h2 | (32'(8'h21) << EPOCH_LSB), 3,
+                        base_time);
+    interrupted_request("held cancel", "held_cancel", REG_CANCEL, 32'h1, 5, base_time + 64'h1000);
 
     // The block takes commits again once aligned
     dln_report::note("ctl_reset_commit: commit after the last reset");

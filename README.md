@@ -101,6 +101,8 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | Dip before the first post after a calibration commit that changes every phase, and SINR after it, below the optimum | within 3 dB after 256 updates | dip 16.6 to 20.5 dB, then 0.7 to 0.9 dB (full band), 1.5 to 1.9 dB (in band) | dip 17.8 to 19.4 dB, then 0.2 to 0.4 dB | `make top TEST=adp_calrestart` |
 | Dip before the first post after an element mask with the auxiliary weights unchanged, and SINR after it, below the optimum for the masked array | within 3 dB after 256 updates | dip 17.0 to 21.9 dB, then 3.3 to 4.1 dB (in band), missed | dip 24.9 to 27.5 dB, then 4.8 to 5.0 dB (in band), missed | `make top TEST=adp_mask` |
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
+| `SOLVER_STATUS.FAULT` cleared, read back to back on the APB port: adapt reset, auxiliary switch, calibration restart | within 2 cycles of the write, when the switching frame leaves the beamformer, 1 to 3 rounds after the restart frame | first read after the write, 63 cycles after frame T entered (bounds 15 and 110), 2.3 to 2.4 rounds after the restart frame entered | first read after the write, 53 cycles (bounds 15 and 107), 2.5 rounds | `make top TEST=adp_fault_clear` |
+| `COMMIT` or `CANCEL` write waiting through reset and the clearing sweep | completes 1 cycle after `INIT_DONE`, refused as the reference model decides | every request set up before `INIT_DONE` completes in the cycle after the first with `INIT_DONE` high, refused with `NO_TIME` or `CANCEL_NONE` | same | `make top TEST=ctl_reset_commit` |
 | RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 599 of 599 line points (100.0%), 498 of 499 branch points (99.8%) | merged into the same figure | `make coverage` |
 | Cover points of the test plan hit | every one, or listed with a reason | 56 of 56, none listed | merged into the same figure | `make coverage` |
 | Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.003 and +0.005 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
@@ -293,6 +295,4 @@ the list, because only their parts fit under 40,000 cells.
 - The Newton-Raphson reciprocal of the back-substitution is biased low, by up to about 2.3
   units in the last place of its 16-bit mantissa, so weights come out about 2.5e-5 small on
   average. This is inside the 2^-13 the specification allows.
-- Not tested: a solution past the back-substitution's formats (its saturation is specified),
-  a `COMMIT` write that waits through the clearing sweep, and the cycle in which an adapt
-  reset clears `SOLVER_STATUS.FAULT`.
+- Not tested: a solution past the back-substitution's formats (its saturation is specified).
