@@ -45,7 +45,7 @@ class adp_fault_clear extends adp_restart_base;
   task poll_all(longint until_cycle);
     bit [31:0] value;
     while (longint'(env.cycle()) < until_cycle)
-    for (int b = 0; b < env.n_user; b++) read_solver(b, value);
+      for (int b = 0; b < env.n_user; b++) read_solver(b, value);
   endtask
 
   // Cycle in which a beam presented the beat of a sample time, -1 if it has not
@@ -107,7 +107,9 @@ class adp_fault_clear extends adp_restart_base;
                           ));
       dln_report::checks++;
     end
-    void'(dln_report::check(seen > 10, $sformatf("%s: only %0d reads of beam %0d", what, seen, beam)));
+    void'(dln_report::check(
+        seen > 10, $sformatf("%s: only %0d reads of beam %0d", what, seen, beam)
+    ));
     void'(dln_report::check(
         cleared >= 0, $sformatf("%s: SOLVER_STATUS[%0d].FAULT never cleared", what, beam)
     ));
@@ -132,12 +134,10 @@ class adp_fault_clear extends adp_restart_base;
       if (entry.beam != beam || entry.done_cycle < first_cycle || entry.done_cycle > last_cycle)
         continue;
       seen++;
-      dln_report::check_eq(entry.value[STATUS_FAULT], fault, $sformatf(
-                           "%s: SOLVER_STATUS[%0d].FAULT in the read done in cycle %0d",
-                           what,
-                           beam,
-                           entry.done_cycle
-                           ));
+      dln_report::check_eq(
+          entry.value[STATUS_FAULT], fault, $sformatf(
+          "%s: SOLVER_STATUS[%0d].FAULT in the read done in cycle %0d", what, beam, entry.done_cycle
+          ));
     end
     void'(dln_report::check(seen > 0, $sformatf("%s: no read of beam %0d", what, beam)));
   endfunction
@@ -153,24 +153,29 @@ class adp_fault_clear extends adp_restart_base;
     adapt(0, 1, 1, lambda_shift, input_shift, aux_sel[0], done_time);
     write_done = longint'(env.apb.done_cycle);
     read_solver(0, value);
-    dln_report::note($sformatf("adapt reset: ADAPT_CTRL write done in cycle %0d, status read set up %0d cycles later",
-                               write_done, longint'(env.apb.setup_cycle) - write_done));
+    dln_report::note($sformatf(
+                     "adapt reset: ADAPT_CTRL write done in cycle %0d, status read set up %0d cycles later",
+                     write_done,
+                     longint'(env.apb.setup_cycle) - write_done
+                     ));
     void'(dln_report::check(
         longint'(env.apb.setup_cycle) <= write_done + RESET_CLEAR_CYCLES,
-        $sformatf("adapt reset: status read set up %0d cycles after the write",
-                  longint'(env.apb.setup_cycle) - write_done)
+        $sformatf(
+            "adapt reset: status read set up %0d cycles after the write",
+            longint'(env.apb.setup_cycle) - write_done)
     ));
     dln_report::check_eq(value[STATUS_FAULT], 0, $sformatf(
                          "SOLVER_STATUS[0].FAULT in the read set up %0d cycles after the adapt reset",
-                         longint'(env.apb.setup_cycle) - write_done));
+                         longint'(env.apb.setup_cycle) - write_done
+                         ));
     dln_report::check_eq(value[STATUS_WAITING], 1,
                          "SOLVER_STATUS[0].WAITING right after the adapt reset");
 
     // Nothing sounds, so no update can fault the beam again
     origin = write_done;
     poll_all(write_done + 4 * ROUND);
-    check_clear("adapt_reset", 0, origin - 64, origin, origin + RESET_CLEAR_CYCLES, longint'(env.cycle()),
-                origin);
+    check_clear("adapt_reset", 0, origin - 64, origin, origin + RESET_CLEAR_CYCLES,
+                longint'(env.cycle()), origin);
     for (int b = 1; b < env.n_user; b++)
       check_steady("adapt reset of beam 0", b, 1, origin, longint'(env.cycle()));
   endtask
@@ -187,19 +192,23 @@ class adp_fault_clear extends adp_restart_base;
     longint present;
     for (int a = 0; a < env.n_aux; a++) load_blocking(a, aux_u[a], aux_v[a], user_u, user_v, 0);
     read_solver(1, value);
-    dln_report::check_eq(value[STATUS_FAULT], 1, "SOLVER_STATUS[1].FAULT before the auxiliary switch");
+    dln_report::check_eq(value[STATUS_FAULT], 1,
+                         "SOLVER_STATUS[1].FAULT before the auxiliary switch");
     first_cycle = longint'(env.cycle());
     switch_time = env.commit_time(1024);
     commit_changed(32'd1 << TGT_AUX, 32'd1 << 2, switch_time, 8'd2);
     poll_all(env.model.cycle_of(switch_time) + 1200);
     env.wait_time(switch_time + 720);
-    origin = env.model.cycle_of(switch_time);
+    origin  = env.model.cycle_of(switch_time);
     present = present_of(1, switch_time + 15);
     void'(dln_report::check(present >= 0, "beam 1 never presented beat T + 15 of the switch"));
-    set_until = env.model.cycle_of(switch_time + 15);
+    set_until  = env.model.cycle_of(switch_time + 15);
     clear_from = present - HISTORY;
-    dln_report::note($sformatf("auxiliary switch at %0d: beat T + 15 presented %0d cycles after T was popped",
-                               switch_time, present - origin));
+    dln_report::note($sformatf(
+                     "auxiliary switch at %0d: beat T + 15 presented %0d cycles after T was popped",
+                     switch_time,
+                     present - origin
+                     ));
     check_clear("aux_switch", 1, first_cycle, set_until, clear_from, longint'(env.cycle()), origin);
     check_steady("auxiliary switch", 0, 0, first_cycle, longint'(env.cycle()));
     for (int b = 2; b < env.n_user; b++)
@@ -221,10 +230,11 @@ class adp_fault_clear extends adp_restart_base;
     env.wait_time(cal_time + HISTORY + 720);
     for (int b = 0; b < env.n_user; b++) begin
       longint present = present_of(b, cal_time + HISTORY + 15);
-      void'(dln_report::check(present >= 0, $sformatf(
-                              "beam %0d never presented the last beat of the restart frame", b)));
-      check_clear("calibration", b, first_cycle, env.model.cycle_of(cal_time + HISTORY + 15) + ROUND,
-                  present - HISTORY + 3 * ROUND, longint'(env.cycle()), origin);
+      void'(dln_report::check(
+          present >= 0, $sformatf("beam %0d never presented the last beat of the restart frame", b)
+      ));
+      check_clear("calibration", b, first_cycle, env.model.cycle_of(cal_time + HISTORY + 15
+                  ) + ROUND, present - HISTORY + 3 * ROUND, longint'(env.cycle()), origin);
       expect_reg(REG_SOLVER_STATUS + 12'(4 * b), 32'd1 << STATUS_WAITING, $sformatf(
                  "SOLVER_STATUS[%0d] after the calibration restart", b));
     end
@@ -241,7 +251,7 @@ class adp_fault_clear extends adp_restart_base;
     wall_start = clock_seconds();
     raise_cycle_limit(longint'(end_limit - sync_time) + 40000);
     lambda_shift = 12;
-    enable_time = sync_time + ENABLE_AFTER;
+    enable_time  = sync_time + ENABLE_AFTER;
 
     // Each beam selects auxiliary beam 0, on whose direction the burst sounds, and one of its own
     default_layout();
@@ -254,8 +264,8 @@ class adp_fault_clear extends adp_restart_base;
     void'(add_cw(aux_u[BURST_AUX], aux_v[BURST_AUX], BURST_AMPLITUDE, BURST_SUBBAND * 14.4e6));
     scene.prepare();
     scene.gate(burst, link_index(first_burst), link_index(first_burst + BURST_ROUNDS * ROUND) - 1);
-    scene.gate(burst + 1, link_index(second_burst),
-               link_index(second_burst + BURST_ROUNDS * ROUND) - 1);
+    scene.gate(burst + 1, link_index(second_burst), link_index(second_burst + BURST_ROUNDS * ROUND
+               ) - 1);
     fill_scene(link_index(end_limit) + 4000, enable_time, 0);
     dln_report::check_eq(scene.clip_count, 0, "clipped element samples, bursts included");
 
@@ -276,7 +286,8 @@ class adp_fault_clear extends adp_restart_base;
     clear_by_aux_switch(switch_time);
     void'(dln_report::check(
         env.time_now() < second_burst - 2 * ROUND,
-        $sformatf("the auxiliary switch ran into the second burst at %0d", second_burst)
+        $sformatf(
+            "the auxiliary switch ran into the second burst at %0d", second_burst)
     ));
 
     // Fault beams 0 and 1 again, then clear every beam by a calibration commit

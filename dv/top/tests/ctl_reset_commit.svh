@@ -84,12 +84,16 @@ class ctl_reset_commit extends ctl_base;
       dln_report::check_eq(slverr, expected != CODE_OK, {label, ": PSLVERR of the COMMIT write"});
     end else begin
       expected = env.model.cancel(longint'(env.apb.done_cycle), word);
-      dln_report::check_eq(slverr, expected != CODE_CANCEL_OK, {label,
-                                                               ": PSLVERR of the CANCEL write"});
+      dln_report::check_eq(slverr, expected != CODE_CANCEL_OK, {
+                           label, ": PSLVERR of the CANCEL write"});
     end
-    dln_report::note($sformatf("%s: %s write done in cycle %0d, code %0d expected", label,
-                               addr == REG_COMMIT ? "COMMIT" : "CANCEL", env.apb.done_cycle,
-                               expected));
+    dln_report::note($sformatf(
+                     "%s: %s write done in cycle %0d, code %0d expected",
+                     label,
+                     addr == REG_COMMIT ? "COMMIT" : "CANCEL",
+                     env.apb.done_cycle,
+                     expected
+                     ));
   endfunction
 
   // Check the completion cycle of one held access
@@ -116,8 +120,11 @@ class ctl_reset_commit extends ctl_base;
 
   function void finish_watch(string label);
     watching = 0;
-    void'(dln_report::check(closed_checks > OPEN_AFTER_RELEASE, $sformatf(
-                            "%s: APB checked in only %0d closed cycles", label, closed_checks)));
+    void'(dln_report::check(
+        closed_checks > OPEN_AFTER_RELEASE,
+        $sformatf(
+            "%s: APB checked in only %0d closed cycles", label, closed_checks)
+    ));
   endfunction
 
   function void start_watch();
@@ -144,8 +151,8 @@ class ctl_reset_commit extends ctl_base;
           wait (env.sys.rst_n === 1'b1);
           access_at(env.reset_release_cycle + offset, write, addr, word, rdata, slverr);
           if (offset > 0)
-            dln_report::check_eq(longint'(env.apb.setup_cycle) - env.reset_release_cycle, offset,
-                                 {label, ": setup cycle after the release"});
+            dln_report::check_eq(longint'(env.apb.setup_cycle) - env.reset_release_cycle, offset, {
+                                 label, ": setup cycle after the release"});
         end
       end
     join
@@ -205,11 +212,12 @@ class ctl_reset_commit extends ctl_base;
     finish_watch(label);
     void'(dln_report::check(
         env.apb.setup_cycle < env.reset_release_cycle - reset_cycles,
-        $sformatf("%s: the request was not set up before the reset", label)
+        $sformatf(
+            "%s: the request was not set up before the reset", label)
     ));
     check_done(label, 1);
-    dln_report::measure($sformatf("%s_done_cycles", key), real'(longint'(env.apb.done_cycle) -
-                                                                env.reset_release_cycle));
+    dln_report::measure($sformatf("%s_done_cycles", key),
+                        real'(longint'(env.apb.done_cycle) - env.reset_release_cycle));
     check_lane_open(label);
     judge_request(label, addr, word, slverr, 0);
     check_request_result(label, addr, word);
@@ -251,16 +259,15 @@ class ctl_reset_commit extends ctl_base;
       sweep_access($sformatf("cancel at %0d", offsets[i]), REG_CANCEL, cancel_word + 32'(i << 24),
                    offsets[i], reset_cycles);
       if (offsets[i] >= 31)
-        sweep_access($sformatf("read at %0d", offsets[i]), REG_STATUS, 0, offsets[i],
-                     reset_cycles);
+        sweep_access($sformatf("read at %0d", offsets[i]), REG_STATUS, 0, offsets[i], reset_cycles);
     end
 
     dln_report::measure("sweep_request_done_cycles", real'(latest_request));
 
     // Requests cut by a reset while the time base runs and a commit is pending
     dln_report::note("ctl_reset_commit: requests cut by a reset");
-    interrupted_request("held commit", "held_commit", REG_COMMIT, 32'h2 | (32'(8'h21) << EPOCH_LSB), 3,
-                        base_time);
+    interrupted_request("held commit", "held_commit", REG_COMMIT, 32'h2 | (32'(8'h21) << EPOCH_LSB),
+                        3, base_time);
     interrupted_request("held cancel", "held_cancel", REG_CANCEL, 32'h1, 5, base_time + 64'h1000);
 
     // The block takes commits again once aligned
