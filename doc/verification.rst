@@ -10,7 +10,7 @@ transaction-level reference model in SystemVerilog (``dv/top/dln_ref_model.sv``)
 subband-varying weights, with the float filter bank in ``dv/py/dln_fbank.py``. The top-level
 tests were written from the interface specification without reading the RTL.
 
-Every test runs with assertions on, from random initial state, on a fixed seed listed in
+Every test runs with assertions on, from random initial state, on its own fixed seed listed in
 ``dv/top/tests.list``. The top-level testbench also binds the unit checkers of the
 ingress, analysis bank, beamformer, snapshot unit, solver, canceller, power meter, synthesis bank
 and weight bank, so their assertions (one weight epoch per frame at the beamformer and
