@@ -179,7 +179,8 @@ value in each part, and the element is rounded to nearest at Q4.14 (18 bits) bef
 rows above use it. The weight is the conjugate of the element, rounded to Q4.12 by adding
 2^-13 and truncating, so halves round up. A correct engine therefore adds no bias at the
 Q4.14 step and an eighth of a weight LSB on average at the last step. A solution outside
-the formats saturates. The row sum is clamped to a 32-bit signed word, each element
+the formats saturates. The row sum is clamped to a 32-bit signed word in quarters of an R LSB (2^29 R LSB, so a
+clamped sum always saturates its element), each element
 saturates at the ends of Q4.14 and the rows above use the saturated value, and each weight
 part saturates at the ends of Q4.12, so the conjugate of a most negative imaginary part
 becomes the largest positive one.

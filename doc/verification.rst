@@ -323,11 +323,9 @@ rows above a saturated row carry no error from it when its saturation is certain
 pairs are left out of the bias figure. The test fails if no part has to saturate, or if
 no part lies within its bound of an end.
 
-The document states that the row sum is clamped to a 32-bit signed word but does not give
-the word's unit. The model takes it in R LSB, the unit of the row sum's stated accuracy.
-In that unit the clamp lies more than 32 times above any diagonal, so a clamped row sum
-saturates its element in any case, and the model does not apply the clamp. In a finer unit
-the clamp could decide some outcomes, which the stated rules would then not fix.
+The row sum is clamped to a 32-bit signed word in quarters of an R LSB, so the clamp lies
+at 2^29 R LSB, more than 8 times above any diagonal (below 2^26 R LSB). A clamped row sum
+therefore saturates its element in any case, and the model does not apply the clamp.
 
 .. list-table::
    :header-rows: 1

@@ -308,6 +308,3 @@ the list, because only their parts fit under 40,000 cells.
 - The Newton-Raphson reciprocal of the back-substitution is biased low, by up to about 2.3
   units in the last place of its 16-bit mantissa, so weights come out about 2.5e-5 small on
   average. This is inside the 2^-13 the specification allows.
-- The microarchitecture document clamps the back-substitution's row sum to a 32-bit word
-  without giving the word's unit. The unit test takes it in R LSB, in which the clamp never
-  decides an outcome that the Q4.14 saturation leaves open.
