@@ -171,19 +171,19 @@ inverted. A beam that selects no auxiliary beam
 gets zero weights and is not held.
 
 The rows are solved from the bottom up. Each diagonal is inverted by the shared
-Newton-Raphson unit (``dln_recip``), which returns a 16-bit mantissa and an exponent with a
-relative error of at most 2^-13. Solution element ``i`` is
-``(z_i - sum_j r_ij w_j) x 1/r_ii`` over the selected ``j > i``, with the rounded ``w_j`` of
-the rows below. The row sum is formed to within one R LSB per auxiliary beam of its exact
-value in each part, and the element is rounded to nearest at Q4.14 (18 bits) before the
-rows above use it. The weight is the conjugate of the element, rounded to Q4.12 by adding
-2^-13 and truncating, so halves round up. A correct engine therefore adds no bias at the
-Q4.14 step and an eighth of a weight LSB on average at the last step. A solution outside
-the formats saturates. The row sum is clamped to a 32-bit signed word in quarters of an R LSB (2^29 R LSB, so a
-clamped sum always saturates its element), each element
-saturates at the ends of Q4.14 and the rows above use the saturated value, and each weight
-part saturates at the ends of Q4.12, so the conjugate of a most negative imaginary part
-becomes the largest positive one.
+Newton-Raphson unit (``dln_recip``), which returns a 16-bit mantissa and an exponent with
+a relative error of at most 2^-13. Solution element ``i`` is ``(z_i - sum_j r_ij w_j) x
+1/r_ii`` over the selected ``j > i``, with the rounded ``w_j`` of the rows below. The row
+sum is formed to within one R LSB per auxiliary beam of its exact value in each part, and
+the element is rounded to nearest at Q4.14 (18 bits) before the rows above use it. The
+weight is the conjugate of the element, rounded to Q4.12 by adding 2^-13 and truncating,
+so halves round up. A correct engine therefore adds no bias at the Q4.14 step and an
+eighth of a weight LSB on average at the last step. A solution outside the formats
+saturates. The row sum is clamped to a 32-bit signed word in quarters of an R LSB (2^29 R
+LSB, so a clamped sum always saturates its element), each element saturates at the ends of
+Q4.14 and the rows above use the saturated value, and each weight part saturates at the
+ends of Q4.12, so the conjugate of a most negative imaginary part becomes the largest
+positive one.
 
 A reset drops the pair in progress and any rows captured so far, and no solution leaves
 until the next start. A row captured in the first cycle after a reset is kept.
