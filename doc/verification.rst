@@ -569,8 +569,8 @@ Results
      - Waived
      - Survived
    * - ``unit-afb``
-     - 5
-     - 5
+     - 4
+     - 4
      - 0
      - 0
      - 0
@@ -581,8 +581,8 @@ Results
      - 0
      - 0
    * - ``unit-ifft32``
-     - 1
-     - 1
+     - 2
+     - 2
      - 0
      - 0
      - 0
@@ -666,6 +666,12 @@ the table. The script now skips a reset branch up to the ``end`` that closes it,
 row was drawn again before it was run. m36 ties the low-half compare of the commit
 controller's time comparison to zero, and the weight bank test kills it. m10 follows its
 line after the widths there were named (``make mutants MUTANT_ROWS=m10,m36``, both killed).
+
+When the analysis branch was split into one module per frame parity, m05 and m33 lost
+their adder-tree lines and m37 and m38 were drawn in their place. m37 turns the last add
+of a branch half into a subtraction and the analysis bank test kills it. m38 swaps the
+operands of an inverse FFT stage's pair select and the inverse FFT test kills it
+(``make mutants MUTANT_ROWS=m37,m38``).
 
 A full run of the table took 21 minutes of wall time and 67 minutes of CPU time on an
 8-core machine shared with other jobs (load average about 15), against a target of 15
