@@ -284,11 +284,6 @@ the list, because only their parts fit under 40,000 cells.
   jobs, so the mixed netlist would need about 12 GB and over two hours.
   The whole netlist was not tried in Icarus, because the mixed one took 9.1 GB to compile
   and the whole one, at the same rate, would take about 24 GB.
-- Not built yet: layout (`make pnr`). `make coverage` is not part of
-  CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
-  gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
-  point hit, and no complete run has been made since. Verilator gives package functions no
-  points, so their saturation arms are not measured.
 - Layout (`make pnr`, see Layout) is complete for two small solver blocks only. The
   snapshot scheduler and the ingress lane route cleanly and meet setup but miss hold at
   the fast corner by 21.7 ps and 18.3 ps on output ports (snap after two attempts, the
