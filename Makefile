@@ -66,15 +66,18 @@ pnr:
 ram-check:
 	JOBS=$(JOBS) bash syn/ram_check.sh $(BUILD)/ram-check
 
-# Gate-level runs of the small build's netlist: one top-level test and a reset from X,
-# with the repeated arithmetic parts in GATES_RTL simulated from their RTL
-GATES_UNIT  ?= top_small_hier
-GATES_TEST  ?= dp_smoke
-GATES_RTL   ?= afb_branch afb_fft cmac_small qrd_icell
+# Gate-level runs of the small build's netlist: one top-level test and a reset from X for
+# each group of units in GATES_GROUPS, with the other units simulated from their RTL
+GATES_UNIT     ?= top_small_units
+GATES_TEST     ?= dp_smoke
+GATES_GROUPS   ?= power,snap,rst_sync ingress_small,canc_small wbank_small,sfb_small comb_small qrd_small afb_small
+GATES_MEM_GB   ?= 6
+GATES_PARALLEL ?= 2
 
 .PHONY: gates
 gates:
-	JOBS=$(JOBS) GATES_UNIT=$(GATES_UNIT) GATES_TEST=$(GATES_TEST) GATES_RTL="$(GATES_RTL)" \
+	JOBS=$(JOBS) GATES_UNIT=$(GATES_UNIT) GATES_TEST=$(GATES_TEST) GATES_GROUPS="$(GATES_GROUPS)" \
+	  GATES_MEM_GB=$(GATES_MEM_GB) GATES_PARALLEL=$(GATES_PARALLEL) \
 	  bash syn/gates.sh $(BUILD)/synth $(BUILD)/gates
 
 # Unit testbench: dv/unit/<name>/files.f, optional prep.py before and check.py after the run

@@ -4,253 +4,432 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 
 synth=${1:-build/synth}
-unit=${GATES_UNIT:-top_small_hier}
+unit=${GATES_UNIT:-top_small_units}
 out=${2:-build/gates}
 test=${GATES_TEST:-dp_smoke}
 seed=${GATES_SEED:-1}
 jobs=${JOBS:-2}
-rtl_units=" ${GATES_RTL-afb_branch afb_fft cmac_small qrd_icell} "
-mem_kb=$((${GATES_MEM_GB:-10} * 1024 * 1024))
+parallel=${GATES_PARALLEL:-2}
+mem_gb=${GATES_MEM_GB:-6}
+mem_kb=$((mem_gb * 1024 * 1024))
+wait_limit=${GATES_WAIT_MIN:-60}
 rm -rf "$out"
-mkdir -p "$out/netlist" "$out/rtl"
-: > "$out/params.txt"
+mkdir -p "$out"
 
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+cell_libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_*.lib*)
+macro_libs=$(ls "$lib_dir"/fake*.lib)
 
 unit_field() {
   awk -v name="$1" -v field="$2" '$1 == name {print $field}' syn/units.list
 }
 
-# List the gate-level units, those in a unit's black boxes first. A unit named in
-# GATES_RTL is left out with everything below it, and its parent is noted.
-declare -A rtl_parent=()
-gate_units() {
-  local arg sub
+unit_subs() {
+  local arg
   for arg in $(awk -v name="$1" '$1 == name {$1 = $2 = ""; print}' syn/units.list); do
-    [[ $arg == sub:* ]] || continue
-    sub=${arg#sub:}
-    if [[ $rtl_units == *" $sub "* ]]; then
-      echo "rtl $sub $1"
-    else
-      gate_units "$sub"
-    fi
+    [[ $arg == sub:* ]] && echo "${arg#sub:}"
   done
-  echo "gate $1"
+  return 0
 }
 
-# Check the tools, the netlists and the parts named for RTL. Every tool below is capped at
-# GATES_MEM_GB, because the machine is shared.
-for tool in yosys verilator iverilog vvp slang python3; do
+unit_params() {
+  awk -v name="$1" '$1 == name {$1 = $2 = ""; print}' syn/units.list | tr ' ' '\n' |
+    grep -E '^[A-Z_0-9]+=' | paste -sd, - || true
+}
+
+cell_count() {
+  grep -c "_ASAP7_75t_R " "$1" || true
+}
+
+# Wait until the machine has room for one capped tool, because layout runs share it
+wait_for_memory() {
+  local label=$1 waited=0 free_gb
+  while :; do
+    free_gb=$(awk '/^MemAvailable/ {printf "%d", $2 / 1048576}' /proc/meminfo)
+    [ "$free_gb" -ge $((mem_gb + 1)) ] && return 0
+    if [ "$waited" -ge $((wait_limit * 60)) ]; then
+      echo "gates: $label FAILED, only $free_gb GB free after waiting $wait_limit minutes"
+      return 1
+    fi
+    [ "$waited" -eq 0 ] && echo "gates: $label waits for $((mem_gb + 1)) GB free ($free_gb GB now)"
+    sleep 30
+    waited=$((waited + 30))
+  done
+}
+
+# Check the tools and the netlists of every unit below the top
+for tool in yosys verilator iverilog vvp slang python3 make; do
   command -v "$tool" > /dev/null || { echo "gates: $tool is not available"; exit 1; }
 done
-units=()
-while read -r kind name parent; do
-  if [ "$kind" = rtl ]; then
-    rtl_parent[$name]=$parent
-  else
-    units+=("$name")
-  fi
-done < <(gate_units "$unit" | awk '!seen[$0]++')
-for name in $rtl_units; do
-  if [ -z "${rtl_parent[$name]:-}" ]; then
-    echo "gates: $name in GATES_RTL is not a part of $unit"
-    exit 1
-  fi
+[ -n "$(unit_field "$unit" 2)" ] || { echo "gates: no unit $unit in syn/units.list"; exit 1; }
+all_units=("$unit")
+for ((index = 0; index < ${#all_units[@]}; index++)); do
+  mapfile -t -O "${#all_units[@]}" all_units < <(unit_subs "${all_units[$index]}")
 done
-gate_cells=0
-netlists=()
-for name in "${units[@]}"; do
-  netlist=$synth/$name/netlist.v
-  netlists+=("$netlist")
-  if [ ! -f "$netlist" ]; then
-    echo "gates: no netlist $netlist, run make synth SYNTH_UNITS=$unit first"
+for name in "${all_units[@]}"; do
+  if [ ! -f "$synth/$name/netlist.v" ]; then
+    echo "gates: no netlist $synth/$name/netlist.v, run make synth SYNTH_UNITS=$unit first"
     exit 1
   fi
-  count=$(grep -c "_ASAP7_75t_R " "$netlist" || true)
-  echo "gates: gate level $name, $count cells per instance"
 done
 
-# Find the parameters that the small build gives each part simulated from its RTL. The
-# netlists hold these parts as black boxes without parameters, so the differing ones are
-# put back on the instances, and any other mismatch stops the run.
+# Check every netlist's parameters against the instances that the small build gives its
+# parent. The same run finds the overrides that a unit simulated from RTL needs.
 fills=()
 parents=()
-for name in $rtl_units; do
-  parent=${rtl_parent[$name]}
-  fills+=("$(unit_field "$name" 2):$(unit_field "$parent" 2)")
-  parents+=(--unit "$(unit_field "$parent" 2)")
+declare -A parent_of=()
+for name in "${all_units[@]}"; do
+  parents+=(--unit "$(unit_field "$name" 2)")
+  for sub in $(unit_subs "$name"); do
+    parent_of[$sub]=$name
+    fills+=("$(unit_field "$sub" 2):$(unit_field "$name" 2):$(unit_params "$sub")")
+  done
 done
-if [ ${#fills[@]} -gt 0 ]; then
-  if ! python3 syn/gates_params.py --file-list rtl/dln_small.f --top dln_top "${parents[@]}" \
-    "${fills[@]}" > "$out/params.txt"; then
-    echo "gates: FAILED, the RTL parts do not match the small build"
+echo "gates: checking the parameters of ${#fills[@]} netlists against the small build"
+if ! python3 syn/gates_params.py --file-list rtl/dln_small.f --top dln_top "${parents[@]}" \
+  "${fills[@]}" > "$out/params.txt" 2> "$out/params.log"; then
+  sed 's/^/  /' "$out/params.log"
+  echo "gates: FAILED, the netlists do not match the small build"
+  exit 1
+fi
+sed 's/^/  /' "$out/params.log"
+
+# Split the top unit's parts into groups, each simulated at gate level in runs of its own.
+# A part written as afb_small-afb_branch is at gate level with its afb_branch from RTL.
+top_subs=" $(unit_subs "$unit" | paste -sd' ' -) "
+groups=${GATES_GROUPS-}
+groups=$(tr -s ' ' <<< "$groups" | sed 's/^ //; s/ $//')
+[ -n "$groups" ] || groups=$(tr -s ' ' ',' <<< "${top_subs# }" | sed 's/,$//')
+declare -A covered=(["$unit"]=1)
+for group in $groups; do
+  for entry in ${group//,/ }; do
+    name=${entry%%-*}
+    if [[ $top_subs != *" $name "* ]]; then
+      echo "gates: FAILED, $name in GATES_GROUPS is not a part of $unit"
+      exit 1
+    fi
+    subs=" $(unit_subs "$name" | paste -sd' ' -) "
+    excluded=" $(tr '-' ' ' <<< "${entry#"$name"}") "
+    for sub in $excluded; do
+      if [[ $subs != *" $sub "* ]]; then
+        echo "gates: FAILED, $sub in GATES_GROUPS is not a part of $name"
+        exit 1
+      fi
+    done
+    covered[$name]=1
+    for sub in $subs; do
+      [[ $excluded == *" $sub "* ]] || covered[$sub]=1
+    done
+  done
+done
+for name in "${all_units[@]}"; do
+  if [ -z "${covered[$name]:-}" ]; then
+    echo "gates: FAILED, no group in GATES_GROUPS puts $name at gate level"
     exit 1
   fi
-fi
-
-# Count the instances of every part, and put the parameters on those simulated from RTL
-declare -A instances=()
-for name in "${units[@]}"; do
-  cp "$synth/$name/netlist.v" "$out/netlist/$name.v"
-done
-while read -r module expected overrides; do
-  [ -n "$module" ] || continue
-  found=$(cat "$out"/netlist/*.v | grep -c "^ *$module " || true)
-  if [ "$found" -ne "$expected" ]; then
-    echo "gates: FAILED, the netlists hold $found $module boxes, the small build $expected"
-    exit 1
-  fi
-  instances[$module]=$expected
-  if [ -n "$overrides" ]; then
-    assignments=$(tr ' ' '\n' <<< "$overrides" | sed 's/^\([^=]*\)=\(.*\)/.\1(\2)/' | paste -sd, -)
-    sed -i "s/^\( *\)$module /\1$module #($assignments) /" "$out"/netlist/*.v
-  fi
-done < "$out/params.txt"
-for name in "${units[@]}"; do
-  module=$(unit_field "$name" 2)
-  if [ "$name" = "$unit" ]; then
-    instances[$module]=1
-  else
-    instances[$module]=$(cat "$out"/netlist/*.v | grep -c "^ *$module " || true)
-  fi
-  cells=$(grep -c "_ASAP7_75t_R " "$synth/$name/netlist.v" || true)
-  gate_cells=$((gate_cells + cells * ${instances[$module]}))
-done
-rtl_cells=0
-for name in $rtl_units; do
-  module=$(unit_field "$name" 2)
-  cells=$(grep -c "_ASAP7_75t_R " "$synth/$name/netlist.v" 2> /dev/null || true)
-  cells=${cells:-0}
-  echo "gates: RTL $name ($module), ${instances[$module]} instances of $cells cells"
-  rtl_cells=$((rtl_cells + cells * ${instances[$module]}))
-done
-echo "gates: $gate_cells cells at gate level, $rtl_cells cells' worth from RTL"
-modules=$(sed -n 's/^module \([^ (]*\).*/\1/p' "$out"/netlist/*.v | paste -sd' ' -)
-cell_libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_*.lib*)
-macro_libs=$(ls "$lib_dir"/fake*.lib)
-
-# Pick the RTL files of the parts, leaving out every module that a netlist defines
-grep -E '_pkg\.sv$|^-G' rtl/dln_small.f > "$out/rtl.f"
-for file in $(grep -vE '_pkg\.sv$|^-G' rtl/dln_small.f); do
-  module=$(sed -n 's/^module \([a-z0-9_]*\).*/\1/p' "$file" | head -1)
-  [[ " $modules " == *" $module "* ]] || echo "$file" >> "$out/rtl.f"
 done
 
-failed=0
+# Build and run one group: the top unit's own netlist and the group's parts at gate level,
+# every other part from RTL
+run_group() {
+  local group=$1
+  local dir=$out/${group//,/+}
+  local name module sub cells count failed=0 start
+  local gates=("$unit") rtl_parts=() netlists=() renames=()
+  local gate_cells=0 rtl_cells=0
+  mkdir -p "$dir/netlist" "$dir/icarus" "$dir/rtl"
+  : > "$dir/params.txt"
+  exec > "$dir/gates.log" 2>&1
 
-# Translate each RTL part for Icarus with its parameters, without mapping it to cells
-rtl_parts=()
-while read -r module expected overrides; do
-  [ -n "$module" ] || continue
-  args=()
-  for assignment in $overrides; do args+=(-G "$assignment"); done
-  {
-    echo "read_slang -D DLN_RAM_MACROS --ignore-assertions --top $module ${args[*]} -f rtl/dln_small.f"
-    echo "hierarchy -top $module"
-    echo "proc"
-    echo "flatten"
-    echo "opt_clean"
-    echo "write_verilog -noattr $out/rtl/$module.v"
-  } > "$out/rtl/$module.ys"
-  if ! (ulimit -v "$mem_kb" && TMPDIR=/tmp exec yosys -q -l "$out/rtl/$module.log" \
-    -s "$out/rtl/$module.ys") > /dev/null 2>&1; then
-    echo "gates: Yosys FAILED on the RTL of $module (see $out/rtl/$module.log)"
-    failed=1
-  fi
-  rtl_parts+=("$out/rtl/$module.v")
-done < "$out/params.txt"
+  # List the units at gate level and those from RTL, with their instance counts
+  local entries=" ${group//,/ } " entry excluded=" "
+  for entry in $entries; do
+    [[ $entry != *-* ]] || excluded+="$(tr '-' ' ' <<< "${entry#*-}") "
+  done
+  for name in $top_subs; do
+    if [[ $entries == *" $name "* || $entries == *" $name-"* ]]; then
+      gates+=("$name")
+    else
+      rtl_parts+=("$name")
+    fi
+  done
+  for ((index = 1; index < ${#gates[@]}; index++)); do
+    for sub in $(unit_subs "${gates[$index]}"); do
+      if [[ $excluded == *" $sub "* ]]; then
+        rtl_parts+=("$sub")
+      else
+        gates+=("$sub")
+      fi
+    done
+  done
+  for name in "${rtl_parts[@]}"; do
+    grep "^$(unit_field "$name" 2) " "$out/params.txt" >> "$dir/params.txt"
+  done
+  for name in "${gates[@]}"; do
+    cp "$synth/$name/netlist.v" "$dir/netlist/$name.v"
+  done
+  declare -A instances=()
+  for name in "${gates[@]}"; do
+    module=$(unit_field "$name" 2)
+    if [ "$name" = "$unit" ]; then
+      instances[$module]=1
+    else
+      count=$(awk -v m="$module" '$1 == m {print $2}' "$out/params.txt")
+      parent=$(unit_field "${parent_of[$name]}" 2)
+      instances[$module]=$((count * ${instances[$parent]}))
+    fi
+    cells=$(cell_count "$synth/$name/netlist.v")
+    gate_cells=$((gate_cells + cells * ${instances[$module]}))
+    echo "gates: gate level $name ($module), ${instances[$module]} x $cells cells"
+  done
+  for name in "${rtl_parts[@]}"; do
+    echo "gates: RTL $name ($(unit_field "$name" 2))"
+  done
+  echo "gates: $gate_cells cells at gate level"
+  echo "$gate_cells" > "$dir/gate_cells"
 
-# Start every flop at X in Icarus and check the control outputs through reset. The
-# netlists go in without the parameters, which the translated parts already carry.
-echo "gates: building the reset run with Icarus"
-start=$SECONDS
-if ! (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: Icarus took %e s %M KB" \
-  iverilog -g2012 -o "$out/reset_x.vvp" -s tb_dln_reset_x \
-  syn/test/tb_dln_reset_x.sv "${netlists[@]}" "${rtl_parts[@]}" syn/models/*.sv \
-  "$cell_dir"/*RVT*.v "$cell_dir"/empty.v) > "$out/iverilog.log" 2>&1; then
-  tail -20 "$out/iverilog.log"
-  echo "gates: Icarus build FAILED after $((SECONDS - start)) s"
-  failed=1
-else
-  tail -1 "$out/iverilog.log"
+  # Give every module that a netlist defines, but the top, a name of its own. The beam sum
+  # is synthesized for the beamformer's 8 terms, and the canceller from RTL takes 4.
+  for module in $(sed -n 's/^module \([^ (]*\).*/\1/p' "$dir"/netlist/*.v); do
+    [ "$module" = "$(unit_field "$unit" 2)" ] || renames+=(-e "s/\\b$module\\b/gates_$module/g")
+  done
+  [ ${#renames[@]} -eq 0 ] || sed -i "${renames[@]}" "$dir"/netlist/*.v
+  cp "$dir"/netlist/*.v "$dir/icarus/"
 
-  # Stop on any port that the RTL parts connect with the wrong width
-  if grep -E "expects [0-9]+ bit" "$out/iverilog.log"; then
-    echo "gates: FAILED, a port width differs between the netlist and the RTL parts"
-    failed=1
-  fi
-  echo "gates: running the reset run"
-  (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: vvp took %e s %M KB" \
-    vvp -n "$out/reset_x.vvp") > "$out/reset_x.log" 2>&1 || true
-  tail -1 "$out/reset_x.log"
-  grep "^reset x\|^TEST" "$out/reset_x.log" | sed 's/^/  /'
-  if ! grep -q "^TEST PASSED" "$out/reset_x.log"; then
-    echo "gates: reset from X FAILED (see $out/reset_x.log)"
-    failed=1
-  fi
-fi
+  # Put the small build's parameters on the parts simulated from RTL
+  while read -r module expected overrides; do
+    [ -n "$module" ] || continue
+    found=$(cat "$dir"/netlist/*.v | grep -c "^ *$module " || true)
+    if [ "$found" -ne "$expected" ]; then
+      echo "gates: FAILED, the netlists hold $found $module boxes, the small build $expected"
+      exit 1
+    fi
+    if [ -n "$overrides" ]; then
+      assignments=$(tr ' ' '\n' <<< "$overrides" | sed 's/^\([^=]*\)=\(.*\)/.\1(\2)/' | paste -sd, -)
+      sed -i "s/^\( *\)$module /\1$module #($assignments) /" "$dir"/netlist/*.v
+    fi
+  done < "$dir/params.txt"
+  modules=$(sed -n 's/^module \([^ (]*\).*/\1/p' "$dir"/netlist/*.v | paste -sd' ' -)
 
-# Give the cells their Liberty functions and flatten them into the design modules, whose
-# hierarchy is kept so that each repeated part appears once. The RTL parts stay unknown
-# to Yosys and pass through as instances.
-echo "gates: flattening the cells into $modules with Yosys"
-{
-  for lib in $cell_libs; do echo "read_liberty -ignore_miss_func $lib"; done
-  for lib in $macro_libs; do echo "read_liberty -lib $lib"; done
-  for name in "${units[@]}"; do echo "read_verilog $out/netlist/$name.v"; done
-  echo "hierarchy -top dln_top"
-  echo "setattr -mod -set keep_hierarchy 1 $modules"
-  echo "flatten -noscopeinfo"
-  echo "opt_clean -purge"
-  echo "write_verilog -noattr $out/gates.v"
-} > "$out/flatten.ys"
-start=$SECONDS
-if ! (ulimit -v "$mem_kb" && TMPDIR=/tmp exec /usr/bin/time -f "%e s %M KB" \
-  yosys -q -l "$out/flatten.log" -s "$out/flatten.ys") > "$out/flatten.time" 2>&1; then
-  tail -5 "$out/flatten.log"
-  echo "gates: Yosys FAILED after $((SECONDS - start)) s (see $out/flatten.log)"
-  failed=1
-else
-  echo "gates: Yosys took $(tail -1 "$out/flatten.time")"
-fi
+  # Pick every RTL file but those of modules that a netlist defines
+  grep -E '_pkg\.sv$|^-G' rtl/dln_small.f > "$dir/rtl.f"
+  for file in $(grep -vE '_pkg\.sv$|^-G' rtl/dln_small.f); do
+    module=$(sed -n 's/^module \([a-z0-9_]*\).*/\1/p' "$file" | head -1)
+    [[ " $modules " == *" $module "* ]] || echo "$file" >> "$dir/rtl.f"
+  done
 
-# Build the top-level testbench on the netlist, with the packages it imports and without
-# the bound checkers, which need the RTL hierarchy
-grep -v '^dv/unit/' dv/top/files.f > "$out/tb.f"
-if [ "$failed" -ne 0 ]; then
-  echo "gates: $test not run, no flattened netlist"
-else
-  echo "gates: building tb_top on the netlist with Verilator"
+  # Translate each RTL part for Icarus with its parameters, without mapping it to cells
+  local translated=()
+  while read -r module expected overrides; do
+    [ -n "$module" ] || continue
+    args=()
+    for assignment in $overrides; do args+=(-G "$assignment"); done
+    {
+      echo "read_slang -D DLN_RAM_MACROS --ignore-assertions --top $module ${args[*]} -f rtl/dln_small.f"
+      echo "hierarchy -top $module"
+      echo "proc"
+      echo "flatten"
+      echo "opt_clean"
+      echo "write_verilog -noattr $dir/rtl/$module.v"
+    } > "$dir/rtl/$module.ys"
+    if ! (ulimit -v "$mem_kb" && TMPDIR=/tmp exec yosys -q -l "$dir/rtl/$module.log" \
+      -s "$dir/rtl/$module.ys") > /dev/null 2>&1; then
+      echo "gates: Yosys FAILED on the RTL of $module (see $dir/rtl/$module.log)"
+      failed=1
+    fi
+    translated+=("$dir/rtl/$module.v")
+  done < "$dir/params.txt"
+
+  # Start every flop at X in Icarus and check the control outputs through reset
+  local reset_result="not run" reset_build="-" reset_run="-"
+  echo "gates: building the reset run with Icarus"
   start=$SECONDS
-  if ! (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: Verilator took %e s %M KB" \
-    verilator --binary --timing --assert -Wno-fatal \
-    -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" \
-    -Idv/common -DDLN_GATES -DDLN_RAM_MACROS --top-module tb_top -f "$out/rtl.f" \
-    "$out/gates.v" syn/models/*.sv -f "$out/tb.f" --Mdir "$out/vl" -o ../Vtb) \
-    > "$out/verilator.log" 2>&1; then
-    tail -20 "$out/verilator.log"
-    echo "gates: Verilator build FAILED after $((SECONDS - start)) s"
+  if ! wait_for_memory "Icarus build"; then
+    failed=1
+  elif ! (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: Icarus took %e s %M KB" \
+    iverilog -g2012 -o "$dir/reset_x.vvp" -s tb_dln_reset_x \
+    syn/test/tb_dln_reset_x.sv "$dir"/icarus/*.v "${translated[@]}" syn/models/*.sv \
+    "$cell_dir"/*RVT*.v "$cell_dir"/empty.v) > "$dir/iverilog.log" 2>&1; then
+    tail -20 "$dir/iverilog.log"
+    echo "gates: Icarus build FAILED after $((SECONDS - start)) s"
+    reset_result="not built"
+    reset_build=$(tail -1 "$dir/iverilog.log" | sed -n 's/.* took //p')
     failed=1
   else
-    tail -1 "$out/verilator.log"
+    tail -1 "$dir/iverilog.log"
+    reset_build=$(tail -1 "$dir/iverilog.log" | sed -n 's/.* took //p')
 
-    # Run one top-level test on the netlist
-    echo "gates: running $test, seed $seed"
-    mkdir -p "$out/$test"
-    (cd "$out/$test" && ../Vtb +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed") > "$out/$test/run.log" 2>&1 || true
-    grep -E "MEASURE|^checks|^TEST" "$out/$test/run.log" | sed 's/^/  /'
-    if ! grep -q "^TEST PASSED" "$out/$test/run.log"; then
-      echo "gates: $test FAILED on the netlist (see $out/$test/run.log)"
+    # Stop on any port that the RTL parts connect with the wrong width
+    if grep -E "expects [0-9]+ bit" "$dir/iverilog.log"; then
+      echo "gates: FAILED, a port width differs between the netlist and the RTL parts"
+      failed=1
+    fi
+    echo "gates: running the reset run"
+    (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: vvp took %e s %M KB" \
+      vvp -n "$dir/reset_x.vvp") > "$dir/reset_x.log" 2>&1 || true
+    tail -1 "$dir/reset_x.log"
+    reset_run=$(tail -1 "$dir/reset_x.log" | sed -n 's/.* took //p')
+    grep "^reset x\|^TEST" "$dir/reset_x.log" | sed 's/^/  /'
+    if grep -q "^TEST PASSED" "$dir/reset_x.log"; then
+      reset_result="passed, $(sed -n 's/^reset x: \([0-9]* checks, [0-9]* errors\)/\1/p' "$dir/reset_x.log")"
+    else
+      echo "gates: reset from X FAILED (see $dir/reset_x.log)"
+      reset_result="FAILED"
       failed=1
     fi
   fi
-fi
 
+  # Give the cells their Liberty functions and flatten them into the design modules, whose
+  # hierarchy is kept so that each repeated part appears once. The RTL parts stay unknown
+  # to Yosys and pass through as instances.
+  echo "gates: flattening the cells into $modules with Yosys"
+  {
+    for lib in $cell_libs; do echo "read_liberty -ignore_miss_func $lib"; done
+    for lib in $macro_libs; do echo "read_liberty -lib $lib"; done
+    for file in "$dir"/netlist/*.v; do echo "read_verilog $file"; done
+    echo "hierarchy -top $(unit_field "$unit" 2)"
+    echo "setattr -mod -set keep_hierarchy 1 $modules"
+    echo "flatten -noscopeinfo"
+    echo "opt_clean -purge"
+    echo "write_verilog -noattr $dir/gates.v"
+  } > "$dir/flatten.ys"
+  local smoke_result="not run" verilate="-" compile="-" smoke_run="-"
+  start=$SECONDS
+  if ! wait_for_memory "Yosys flatten"; then
+    failed=1
+  elif ! (ulimit -v "$mem_kb" && TMPDIR=/tmp exec /usr/bin/time -f "%e s %M KB" \
+    yosys -q -l "$dir/flatten.log" -s "$dir/flatten.ys") > "$dir/flatten.time" 2>&1; then
+    tail -5 "$dir/flatten.log"
+    echo "gates: Yosys FAILED after $((SECONDS - start)) s (see $dir/flatten.log)"
+    smoke_result="not built, Yosys flatten failed"
+    failed=1
+  else
+    echo "gates: Yosys took $(tail -1 "$dir/flatten.time")"
+  fi
+
+  # Translate the testbench and the netlist to C++, with the packages it imports and
+  # without the bound checkers, which need the RTL hierarchy
+  grep -v '^dv/unit/' dv/top/files.f > "$dir/tb.f"
+  if [ "$smoke_result" = "not run" ]; then
+    echo "gates: translating tb_top on the netlist with Verilator"
+    start=$SECONDS
+    if ! wait_for_memory "Verilator"; then
+      smoke_result="not built, no memory free"
+      failed=1
+    elif ! (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: Verilator took %e s %M KB" \
+      verilator --cc --exe --main --timing --assert -Wno-fatal \
+      -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique -j "$jobs" \
+      -Idv/common -DDLN_GATES -DDLN_RAM_MACROS --top-module tb_top -f "$dir/rtl.f" \
+      "$dir/gates.v" syn/models/*.sv -f "$dir/tb.f" --Mdir "$dir/vl" -o ../Vtb) \
+      > "$dir/verilator.log" 2>&1; then
+      tail -20 "$dir/verilator.log"
+      echo "gates: Verilator FAILED after $((SECONDS - start)) s"
+      smoke_result="not built, Verilator failed"
+      verilate=$(tail -1 "$dir/verilator.log" | sed -n 's/.* took //p')
+      failed=1
+    else
+      tail -1 "$dir/verilator.log"
+      verilate=$(tail -1 "$dir/verilator.log" | sed -n 's/.* took //p')
+    fi
+  fi
+
+  # Compile the C++
+  if [ "$smoke_result" = "not run" ]; then
+    echo "gates: compiling the C++ on $jobs jobs"
+    start=$SECONDS
+    if ! wait_for_memory "C++ build"; then
+      smoke_result="not built, no memory free"
+      failed=1
+    elif ! (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: C++ build took %e s %M KB" \
+      make -C "$dir/vl" -f Vtb_top.mk -j "$jobs" OPT_FAST="-O1" OPT_SLOW="-O1" OPT_GLOBAL="-O1") \
+      > "$dir/compile.log" 2>&1; then
+      tail -20 "$dir/compile.log"
+      echo "gates: C++ build FAILED after $((SECONDS - start)) s"
+      smoke_result="not built, C++ build failed"
+      compile=$(tail -1 "$dir/compile.log" | sed -n 's/.* took //p')
+      failed=1
+    else
+      tail -1 "$dir/compile.log"
+      compile=$(tail -1 "$dir/compile.log" | sed -n 's/.* took //p')
+    fi
+  fi
+
+  # Run one top-level test on the netlist
+  if [ "$smoke_result" = "not run" ]; then
+    echo "gates: running $test, seed $seed"
+    mkdir -p "$dir/$test"
+    (cd "$dir/$test" && ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: $test took %e s %M KB" \
+      ../Vtb +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed") \
+      > "$dir/$test/run.log" 2>&1 || true
+    grep -E "MEASURE|^checks|^TEST" "$dir/$test/run.log" | sed 's/^/  /'
+    tail -1 "$dir/$test/run.log"
+    smoke_run=$(tail -1 "$dir/$test/run.log" | sed -n 's/.* took //p')
+    if grep -q "^TEST PASSED" "$dir/$test/run.log"; then
+      smoke_result="passed"
+    else
+      echo "gates: $test FAILED on the netlist (see $dir/$test/run.log)"
+      smoke_result="FAILED"
+      failed=1
+    fi
+  fi
+
+  printf '%s|%s|%s|%s|%s|%s|%s|%s|%s\n' "$group" "$gate_cells" "$reset_result" "$reset_build" \
+    "$reset_run" "$smoke_result" "$verilate" "$compile" "$smoke_run" > "$dir/result.txt"
+  [ "$failed" -eq 0 ]
+}
+
+# Run the groups, at most GATES_PARALLEL at once
+echo "gates: groups $groups, $parallel at a time, tools capped at $mem_gb GB"
+running=0
+for group in $groups; do
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n || true
+    running=$((running - 1))
+  fi
+  echo "gates: group $group started at $(date +%H:%M)"
+  (
+    if run_group "$group"; then status=passed; else status=FAILED; fi
+    echo "$status" > "$out/${group//,/+}/status"
+  ) &
+  running=$((running + 1))
+  sleep 5
+done
+wait
+failed=0
+for group in $groups; do
+  dir=$out/${group//,/+}
+  grep "^gates: \|^  " "$dir/gates.log" | sed "s/^/[$group] /" || true
+  if [ "$(cat "$dir/status" 2> /dev/null)" != passed ]; then
+    echo "gates: group $group FAILED at $(date +%H:%M)"
+    failed=1
+  fi
+done
+
+# Tabulate every run
+{
+  printf '%-28s %9s  %-34s %-20s %-20s %-30s %-20s %-20s %s\n' group "gate cells" \
+    "reset from X" "Icarus build" "Icarus run" "$test" "Verilator" "C++ build" "test run"
+  total=0
+  for group in $groups; do
+    result=$out/${group//,/+}/result.txt
+    if [ ! -f "$result" ]; then
+      printf '%-28s %9s  %s\n' "$group" - "FAILED, no result"
+      failed=1
+      continue
+    fi
+    IFS='|' read -r name cells reset rbuild rrun smoke verilate compile run < "$result"
+    printf '%-28s %9s  %-34s %-20s %-20s %-30s %-20s %-20s %s\n' "$name" "$cells" "$reset" \
+      "$rbuild" "$rrun" "$smoke" "$verilate" "$compile" "$run"
+  done
+  glue=$(cell_count "$synth/$unit/netlist.v")
+  echo "top unit $unit: $glue cells of its own, at gate level in every run"
+} > "$out/summary.txt"
+echo
+cat "$out/summary.txt"
 if [ "$failed" -ne 0 ]; then
   echo "gates: FAILED"
   exit 1
 fi
-echo "gates: $test and the reset from X passed on the $unit netlist"
+echo "gates: $test and the reset from X passed on every group of the $unit netlist"

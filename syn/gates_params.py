@@ -83,19 +83,30 @@ def main():
     parser.add_argument("--file-list", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--unit", action="append", default=[], help="top module of a unit")
-    parser.add_argument("fills", nargs="+", help="module:parent, the parent holding the box")
+    parser.add_argument("fills", nargs="+",
+                        help="module:parent[:name=value,...], the parent holding the box and "
+                        "the parameters its netlist was synthesized with")
     args = parser.parse_args()
 
     # Elaborate the build once
     print(f"gates params: elaborating {args.top} from {args.file_list}", file=sys.stderr)
     design = elaborate(args.file_list, args.top, {})
+
+    # Elaborate the parts without the build's top-level overrides, which would otherwise
+    # land on each part's own parameters of the same name
+    sources = tempfile.NamedTemporaryFile("w", suffix=".f", delete=False)
+    for line in Path(args.file_list).read_text().splitlines():
+        if not line.strip().startswith("-G"):
+            sources.write(line + "\n")
+    sources.close()
+    part_list = sources.name
     bodies = {}
     collect_bodies(design, bodies)
     parents = set(args.unit) | {args.top}
 
     failed = False
     for fill in args.fills:
-        module, parent = fill.split(":")
+        module, parent, *given = fill.split(":")
 
         # Gather the instances the parent holds directly as black boxes
         found = []
@@ -114,8 +125,22 @@ def main():
             failed = True
             continue
 
+        # Check the parameters the netlist was synthesized with against the build
+        if given:
+            synthesized = dict(item.split("=", 1) for item in given[0].split(",") if item)
+            given_design = elaborate(part_list, module, synthesized)
+            given_bodies = {}
+            collect_bodies(given_design, given_bodies)
+            given_found = []
+            find_instances(given_design, given_bodies, module, set(), None, "", given_found)
+            if given_found[0][2] != wanted:
+                print(f"gates params: {module} FAILED, the netlist's parameters {synthesized} "
+                      f"differ from {boxed[0][0]} in {parent}: {wanted[0]}", file=sys.stderr)
+                failed = True
+                continue
+
         # Override what differs from the RTL defaults
-        default_design = elaborate(args.file_list, module, {})
+        default_design = elaborate(part_list, module, {})
         default_bodies = {}
         collect_bodies(default_design, default_bodies)
         top_found = []
@@ -127,7 +152,7 @@ def main():
                 overrides[name] = value
 
         # Check the overridden module against the build, local parameters and ports too
-        check_design = elaborate(args.file_list, module, overrides)
+        check_design = elaborate(part_list, module, overrides)
         check_bodies = {}
         collect_bodies(check_design, check_bodies)
         check_found = []
@@ -142,6 +167,7 @@ def main():
               f"{'overrides ' + text if text else 'RTL defaults'}", file=sys.stderr)
         print(f"{module} {len(boxed)} {text}".rstrip())
 
+    Path(part_list).unlink()
     sys.exit(1 if failed else 0)
 
 

@@ -83,7 +83,8 @@ run_unit() {
     done
   fi
 
-  # Cap the memory of Yosys and ABC at SYNTH_MEM_GB, because other runs share the machine
+  # Cap the memory of Yosys, ABC and OpenROAD at SYNTH_MEM_GB, because other runs share
+  # the machine
   if ! (
     ulimit -v $((${SYNTH_MEM_GB:-12} * 1024 * 1024))
     FILE_LIST=$file_list UNIT_TOP=$top UNIT_DIR=$dir UNIT_PARAMS="${params[*]}" \
@@ -95,8 +96,11 @@ run_unit() {
     grep -E "ERROR|error:" "$dir/yosys.log" | head -5 | sed 's/^/  /'
     return 0
   fi
-  if ! UNIT_TOP=$top UNIT_DIR=$dir UNIT_NETLISTS="${netlists[*]}" \
-    openroad -no_splash -exit syn/sta_unit.tcl > "$dir/sta.log" 2>&1; then
+  if ! (
+    ulimit -v $((${SYNTH_MEM_GB:-12} * 1024 * 1024))
+    UNIT_TOP=$top UNIT_DIR=$dir UNIT_NETLISTS="${netlists[*]}" \
+      openroad -no_splash -exit syn/sta_unit.tcl > "$dir/sta.log" 2>&1
+  ); then
     echo "synth: $name FAILED in OpenROAD (see $dir/sta.log)"
     grep -E "^Error" "$dir/sta.log" | head -5 | sed 's/^/  /'
     return 0
