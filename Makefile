@@ -70,7 +70,7 @@ ram-check:
 # each group of units in GATES_GROUPS, with the other units simulated from their RTL
 GATES_UNIT     ?= top_small_units
 GATES_TEST     ?= dp_smoke
-GATES_GROUPS   ?= power,snap,rst_sync ingress_small,canc_small wbank_small,sfb_small comb_small qrd_small afb_small
+GATES_GROUPS   ?= afb_small qrd_small canc_small sfb_small comb_small ingress_small power_small,snap_small,rst_sync,wbank_small
 GATES_MEM_GB   ?= 6
 GATES_PARALLEL ?= 2
 

@@ -124,12 +124,12 @@ for group in $groups; do
     done
   done
 done
+# Run groups that leave a unit out, but fail the whole
+uncovered=""
 for name in "${all_units[@]}"; do
-  if [ -z "${covered[$name]:-}" ]; then
-    echo "gates: FAILED, no group in GATES_GROUPS puts $name at gate level"
-    exit 1
-  fi
+  [ -n "${covered[$name]:-}" ] || uncovered+=" $name"
 done
+[ -z "$uncovered" ] || echo "gates: no group puts$uncovered at gate level"
 
 # Build and run one group: the top unit's own netlist and the group's parts at gate level,
 # every other part from RTL
@@ -227,6 +227,7 @@ run_group() {
     args=()
     for assignment in $overrides; do args+=(-G "$assignment"); done
     {
+      for lib in $macro_libs; do echo "read_liberty -lib $lib"; done
       echo "read_slang -D DLN_RAM_MACROS --ignore-assertions --top $module ${args[*]} -f rtl/dln_small.f"
       echo "hierarchy -top $module"
       echo "proc"
@@ -428,6 +429,10 @@ done
 } > "$out/summary.txt"
 echo
 cat "$out/summary.txt"
+if [ -n "$uncovered" ]; then
+  echo "gates: FAILED, no group puts$uncovered at gate level"
+  failed=1
+fi
 if [ "$failed" -ne 0 ]; then
   echo "gates: FAILED"
   exit 1
