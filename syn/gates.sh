@@ -232,6 +232,7 @@ run_group() {
       echo "hierarchy -top $module"
       echo "proc"
       echo "flatten"
+      echo "bwmuxmap"
       echo "opt_clean"
       echo "write_verilog -noattr $dir/rtl/$module.v"
     } > "$dir/rtl/$module.ys"
