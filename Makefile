@@ -66,18 +66,23 @@ pnr:
 ram-check:
 	JOBS=$(JOBS) bash syn/ram_check.sh $(BUILD)/ram-check
 
-# Gate-level runs of the small build's netlist: one top-level test and a reset from X for
-# each group of units in GATES_GROUPS, with the other units simulated from their RTL
+# Gate-level runs of the small build's netlist: one top-level test for each group of units
+# in GATES_GROUPS and a reset from X for each in GATES_RESET_GROUPS, with the other units
+# simulated from their RTL
 GATES_UNIT     ?= top_small_units
 GATES_TEST     ?= dp_smoke
-GATES_GROUPS   ?= afb_small qrd_small canc_small sfb_small comb_small ingress_small power_small,snap_small,rst_sync,wbank_small
+GATES_GROUPS   ?= afb_small-afb_branch-afb_fft canc_small qrd_small-qrd_icell qrd_icell sfb_small \
+                  comb_small,afb_branch,afb_fft ingress_small,power_small,snap_small,rst_sync,wbank_small
+GATES_RESET_GROUPS ?= afb_small-afb_branch-afb_fft,sfb_small afb_branch,afb_fft qrd_small comb_small \
+                  canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small
 GATES_MEM_GB   ?= 6
 GATES_PARALLEL ?= 2
 
 .PHONY: gates
 gates:
 	JOBS=$(JOBS) GATES_UNIT=$(GATES_UNIT) GATES_TEST=$(GATES_TEST) GATES_GROUPS="$(GATES_GROUPS)" \
-	  GATES_MEM_GB=$(GATES_MEM_GB) GATES_PARALLEL=$(GATES_PARALLEL) \
+	  GATES_RESET_GROUPS="$(GATES_RESET_GROUPS)" GATES_MEM_GB=$(GATES_MEM_GB) \
+	  GATES_PARALLEL=$(GATES_PARALLEL) \
 	  bash syn/gates.sh $(BUILD)/synth $(BUILD)/gates
 
 # Unit testbench: dv/unit/<name>/files.f, optional prep.py before and check.py after the run

@@ -43,17 +43,17 @@ cell_count() {
   grep -c "_ASAP7_75t_R " "$1" || true
 }
 
-# Wait until the machine has room for one capped tool, because layout runs share it
+# Wait until the machine has the memory that a step needs, because layout runs share it
 wait_for_memory() {
-  local label=$1 waited=0 free_gb
+  local label=$1 needed=$2 waited=0 free_gb
   while :; do
     free_gb=$(awk '/^MemAvailable/ {printf "%d", $2 / 1048576}' /proc/meminfo)
-    [ "$free_gb" -ge $((mem_gb + 1)) ] && return 0
+    [ "$free_gb" -ge "$needed" ] && return 0
     if [ "$waited" -ge $((wait_limit * 60)) ]; then
       echo "gates: $label FAILED, only $free_gb GB free after waiting $wait_limit minutes"
       return 1
     fi
-    [ "$waited" -eq 0 ] && echo "gates: $label waits for $((mem_gb + 1)) GB free ($free_gb GB now)"
+    [ "$waited" -eq 0 ] && echo "gates: $label waits for $needed GB free ($free_gb GB now)"
     sleep 30
     waited=$((waited + 30))
   done
@@ -97,129 +97,57 @@ fi
 sed 's/^/  /' "$out/params.log"
 
 # Split the top unit's parts into groups, each simulated at gate level in runs of its own.
-# A part written as afb_small-afb_branch is at gate level with its afb_branch from RTL.
+# A part written as afb_small-afb_branch is at gate level with its afb_branch from RTL. A
+# part of a part, such as afb_branch, can also go alone inside its parent's RTL, where no
+# other RTL uses its module under other parameters (the beam sum is also the canceller's).
+single_users="afb_branch afb_fft qrd_icell sfb_chan"
+# The reset run takes its own groups, because Icarus needs memory for every instance and
+# Verilator mainly for every distinct module.
 top_subs=" $(unit_subs "$unit" | paste -sd' ' -) "
-groups=${GATES_GROUPS-}
-groups=$(tr -s ' ' <<< "$groups" | sed 's/^ //; s/ $//')
-[ -n "$groups" ] || groups=$(tr -s ' ' ',' <<< "${top_subs# }" | sed 's/,$//')
-declare -A covered=(["$unit"]=1)
-for group in $groups; do
-  for entry in ${group//,/ }; do
-    name=${entry%%-*}
-    if [[ $top_subs != *" $name "* ]]; then
-      echo "gates: FAILED, $name in GATES_GROUPS is not a part of $unit"
-      exit 1
-    fi
-    subs=" $(unit_subs "$name" | paste -sd' ' -) "
-    excluded=" $(tr '-' ' ' <<< "${entry#"$name"}") "
-    for sub in $excluded; do
-      if [[ $subs != *" $sub "* ]]; then
-        echo "gates: FAILED, $sub in GATES_GROUPS is not a part of $name"
+all_parts=$(tr -s ' ' ',' <<< "${top_subs# }" | sed 's/,$//')
+test_groups=$(tr -s ' ' <<< "${GATES_GROUPS:-$all_parts}" | sed 's/^ //; s/ $//')
+reset_groups=$(tr -s ' ' <<< "${GATES_RESET_GROUPS:-$test_groups}" | sed 's/^ //; s/ $//')
+uncovered=""
+for kind in test reset; do
+  declare -A covered=(["$unit"]=1)
+  groups=$test_groups
+  [ "$kind" = test ] || groups=$reset_groups
+  for group in $groups; do
+    for entry in ${group//,/ }; do
+      name=${entry%%-*}
+      if [[ $top_subs == *" ${parent_of[$name]:-none} "* && " $single_users " == *" $name "* ]]; then
+        covered[$name]=1
+        continue
+      fi
+      if [[ $top_subs != *" $name "* ]]; then
+        echo "gates: FAILED, $name in the $kind groups is not a part of $unit"
         exit 1
       fi
-    done
-    covered[$name]=1
-    for sub in $subs; do
-      [[ $excluded == *" $sub "* ]] || covered[$sub]=1
+      subs=" $(unit_subs "$name" | paste -sd' ' -) "
+      excluded=" $(tr '-' ' ' <<< "${entry#"$name"}") "
+      for sub in $excluded; do
+        if [[ $subs != *" $sub "* ]]; then
+          echo "gates: FAILED, $sub in the $kind groups is not a part of $name"
+          exit 1
+        fi
+      done
+      covered[$name]=1
+      for sub in $subs; do
+        [[ $excluded == *" $sub "* ]] || covered[$sub]=1
+      done
     done
   done
-done
-# Run groups that leave a unit out, but fail the whole
-uncovered=""
-for name in "${all_units[@]}"; do
-  [ -n "${covered[$name]:-}" ] || uncovered+=" $name"
+
+  # Run groups that leave a unit out, but fail the whole
+  for name in "${all_units[@]}"; do
+    [ -n "${covered[$name]:-}" ] || uncovered+=" $name ($kind)"
+  done
+  unset covered
 done
 [ -z "$uncovered" ] || echo "gates: no group puts$uncovered at gate level"
 
-# Build and run one group: the top unit's own netlist and the group's parts at gate level,
-# every other part from RTL
-run_group() {
-  local group=$1
-  local dir=$out/${group//,/+}
-  local name module sub cells count failed=0 start
-  local gates=("$unit") rtl_parts=() netlists=() renames=()
-  local gate_cells=0 rtl_cells=0
-  mkdir -p "$dir/netlist" "$dir/icarus" "$dir/rtl"
-  : > "$dir/params.txt"
-  exec > "$dir/gates.log" 2>&1
-
-  # List the units at gate level and those from RTL, with their instance counts
-  local entries=" ${group//,/ } " entry excluded=" "
-  for entry in $entries; do
-    [[ $entry != *-* ]] || excluded+="$(tr '-' ' ' <<< "${entry#*-}") "
-  done
-  for name in $top_subs; do
-    if [[ $entries == *" $name "* || $entries == *" $name-"* ]]; then
-      gates+=("$name")
-    else
-      rtl_parts+=("$name")
-    fi
-  done
-  for ((index = 1; index < ${#gates[@]}; index++)); do
-    for sub in $(unit_subs "${gates[$index]}"); do
-      if [[ $excluded == *" $sub "* ]]; then
-        rtl_parts+=("$sub")
-      else
-        gates+=("$sub")
-      fi
-    done
-  done
-  for name in "${rtl_parts[@]}"; do
-    grep "^$(unit_field "$name" 2) " "$out/params.txt" >> "$dir/params.txt"
-  done
-  for name in "${gates[@]}"; do
-    cp "$synth/$name/netlist.v" "$dir/netlist/$name.v"
-  done
-  declare -A instances=()
-  for name in "${gates[@]}"; do
-    module=$(unit_field "$name" 2)
-    if [ "$name" = "$unit" ]; then
-      instances[$module]=1
-    else
-      count=$(awk -v m="$module" '$1 == m {print $2}' "$out/params.txt")
-      parent=$(unit_field "${parent_of[$name]}" 2)
-      instances[$module]=$((count * ${instances[$parent]}))
-    fi
-    cells=$(cell_count "$synth/$name/netlist.v")
-    gate_cells=$((gate_cells + cells * ${instances[$module]}))
-    echo "gates: gate level $name ($module), ${instances[$module]} x $cells cells"
-  done
-  for name in "${rtl_parts[@]}"; do
-    echo "gates: RTL $name ($(unit_field "$name" 2))"
-  done
-  echo "gates: $gate_cells cells at gate level"
-  echo "$gate_cells" > "$dir/gate_cells"
-
-  # Give every module that a netlist defines, but the top, a name of its own. The beam sum
-  # is synthesized for the beamformer's 8 terms, and the canceller from RTL takes 4.
-  for module in $(sed -n 's/^module \([^ (]*\).*/\1/p' "$dir"/netlist/*.v); do
-    [ "$module" = "$(unit_field "$unit" 2)" ] || renames+=(-e "s/\\b$module\\b/gates_$module/g")
-  done
-  [ ${#renames[@]} -eq 0 ] || sed -i "${renames[@]}" "$dir"/netlist/*.v
-  cp "$dir"/netlist/*.v "$dir/icarus/"
-
-  # Put the small build's parameters on the parts simulated from RTL
-  while read -r module expected overrides; do
-    [ -n "$module" ] || continue
-    found=$(cat "$dir"/netlist/*.v | grep -c "^ *$module " || true)
-    if [ "$found" -ne "$expected" ]; then
-      echo "gates: FAILED, the netlists hold $found $module boxes, the small build $expected"
-      exit 1
-    fi
-    if [ -n "$overrides" ]; then
-      assignments=$(tr ' ' '\n' <<< "$overrides" | sed 's/^\([^=]*\)=\(.*\)/.\1(\2)/' | paste -sd, -)
-      sed -i "s/^\( *\)$module /\1$module #($assignments) /" "$dir"/netlist/*.v
-    fi
-  done < "$dir/params.txt"
-  modules=$(sed -n 's/^module \([^ (]*\).*/\1/p' "$dir"/netlist/*.v | paste -sd' ' -)
-
-  # Pick every RTL file but those of modules that a netlist defines
-  grep -E '_pkg\.sv$|^-G' rtl/dln_small.f > "$dir/rtl.f"
-  for file in $(grep -vE '_pkg\.sv$|^-G' rtl/dln_small.f); do
-    module=$(sed -n 's/^module \([a-z0-9_]*\).*/\1/p' "$file" | head -1)
-    [[ " $modules " == *" $module "* ]] || echo "$file" >> "$dir/rtl.f"
-  done
-
+# Reset run of one group in Icarus, called by run_group
+reset_run() {
   # Translate each RTL part for Icarus with its parameters, without mapping it to cells
   local translated=()
   while read -r module expected overrides; do
@@ -228,7 +156,8 @@ run_group() {
     for assignment in $overrides; do args+=(-G "$assignment"); done
     {
       for lib in $macro_libs; do echo "read_liberty -lib $lib"; done
-      echo "read_slang -D DLN_RAM_MACROS --ignore-assertions --top $module ${args[*]} -f rtl/dln_small.f"
+      echo "read_slang -D DLN_RAM_MACROS --ignore-assertions --top $module ${args[*]}" \
+        "${blackboxes[*]} -f rtl/dln_small.f"
       echo "hierarchy -top $module"
       echo "proc"
       echo "flatten"
@@ -248,7 +177,7 @@ run_group() {
   local reset_result="not run" reset_build="-" reset_run="-"
   echo "gates: building the reset run with Icarus"
   start=$SECONDS
-  if ! wait_for_memory "Icarus build"; then
+  if ! wait_for_memory "Icarus build" "$mem_gb"; then
     failed=1
   elif ! (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: Icarus took %e s %M KB" \
     iverilog -g2012 -o "$dir/reset_x.vvp" -s tb_dln_reset_x \
@@ -282,34 +211,50 @@ run_group() {
       failed=1
     fi
   fi
+  printf '%s|%s|reset from X|%s|Icarus %s|%s\n' "$group" "$gate_cells" "$reset_result" \
+    "$reset_build" "$reset_run" > "$dir/result.txt"
+}
 
+# Top-level test of one group in Verilator, called by run_group
+test_run() {
   # Give the cells their Liberty functions and flatten them into the design modules, whose
   # hierarchy is kept so that each repeated part appears once. The RTL parts stay unknown
   # to Yosys and pass through as instances.
   echo "gates: flattening the cells into $modules with Yosys"
-  {
-    for lib in $cell_libs; do echo "read_liberty -ignore_miss_func $lib"; done
-    for lib in $macro_libs; do echo "read_liberty -lib $lib"; done
-    for file in "$dir"/netlist/*.v; do echo "read_verilog $file"; done
-    echo "hierarchy -top $(unit_field "$unit" 2)"
-    echo "setattr -mod -set keep_hierarchy 1 $modules"
-    echo "flatten -noscopeinfo"
-    echo "opt_clean -purge"
-    echo "write_verilog -noattr $dir/gates.v"
-  } > "$dir/flatten.ys"
-  local smoke_result="not run" verilate="-" compile="-" smoke_run="-"
-  start=$SECONDS
-  if ! wait_for_memory "Yosys flatten"; then
-    failed=1
-  elif ! (ulimit -v "$mem_kb" && TMPDIR=/tmp exec /usr/bin/time -f "%e s %M KB" \
-    yosys -q -l "$dir/flatten.log" -s "$dir/flatten.ys") > "$dir/flatten.time" 2>&1; then
-    tail -5 "$dir/flatten.log"
-    echo "gates: Yosys FAILED after $((SECONDS - start)) s (see $dir/flatten.log)"
-    smoke_result="not built, Yosys flatten failed"
-    failed=1
-  else
-    echo "gates: Yosys took $(tail -1 "$dir/flatten.time")"
-  fi
+  # A part alone inside its parent's RTL is flattened on its own, because the top does not
+  # reach it
+  local smoke_result="not run" verilate="-" compile="-" smoke_run="-" top files keep
+  for top in "$(unit_field "$unit" 2)" "${orphans[@]}"; do
+    files=("$dir"/netlist/*.v)
+    keep=$modules
+    if [ "$top" != "$(unit_field "$unit" 2)" ]; then
+      mapfile -t files < <(grep -l "^module $top(" "$dir"/netlist/*.v)
+      keep=$top
+    fi
+    {
+      for lib in $cell_libs; do echo "read_liberty -ignore_miss_func $lib"; done
+      for lib in $macro_libs; do echo "read_liberty -lib $lib"; done
+      for file in "${files[@]}"; do echo "read_verilog $file"; done
+      echo "hierarchy -top $top"
+      echo "setattr -mod -set keep_hierarchy 1 $keep"
+      echo "flatten -noscopeinfo"
+      echo "opt_clean -purge"
+      echo "write_verilog -noattr $dir/gates_$top.v"
+    } > "$dir/flatten_$top.ys"
+    start=$SECONDS
+    if ! wait_for_memory "Yosys flatten" $((mem_gb / 2)); then
+      smoke_result="not built, no memory free"
+      failed=1
+    elif ! (ulimit -v "$mem_kb" && TMPDIR=/tmp exec /usr/bin/time -f "%e s %M KB" \
+      yosys -q -l "$dir/flatten_$top.log" -s "$dir/flatten_$top.ys") > "$dir/flatten.time" 2>&1; then
+      tail -5 "$dir/flatten_$top.log"
+      echo "gates: Yosys FAILED after $((SECONDS - start)) s (see $dir/flatten_$top.log)"
+      smoke_result="not built, Yosys flatten failed"
+      failed=1
+    else
+      echo "gates: Yosys took $(tail -1 "$dir/flatten.time") on $top"
+    fi
+  done
 
   # Translate the testbench and the netlist to C++, with the packages it imports and
   # without the bound checkers, which need the RTL hierarchy
@@ -317,14 +262,14 @@ run_group() {
   if [ "$smoke_result" = "not run" ]; then
     echo "gates: translating tb_top on the netlist with Verilator"
     start=$SECONDS
-    if ! wait_for_memory "Verilator"; then
+    if ! wait_for_memory "Verilator" "$mem_gb"; then
       smoke_result="not built, no memory free"
       failed=1
     elif ! (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: Verilator took %e s %M KB" \
       verilator --cc --exe --main --timing --assert -Wno-fatal \
       -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique -j "$jobs" \
       -Idv/common -DDLN_GATES -DDLN_RAM_MACROS --top-module tb_top -f "$dir/rtl.f" \
-      "$dir/gates.v" syn/models/*.sv -f "$dir/tb.f" --Mdir "$dir/vl" -o ../Vtb) \
+      "$dir"/gates_*.v syn/models/*.sv -f "$dir/tb.f" --Mdir "$dir/vl" -o ../Vtb) \
       > "$dir/verilator.log" 2>&1; then
       tail -20 "$dir/verilator.log"
       echo "gates: Verilator FAILED after $((SECONDS - start)) s"
@@ -341,7 +286,7 @@ run_group() {
   if [ "$smoke_result" = "not run" ]; then
     echo "gates: compiling the C++ on $jobs jobs"
     start=$SECONDS
-    if ! wait_for_memory "C++ build"; then
+    if ! wait_for_memory "C++ build" $((mem_gb / 3)); then
       smoke_result="not built, no memory free"
       failed=1
     elif ! (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: C++ build took %e s %M KB" \
@@ -376,57 +321,169 @@ run_group() {
       failed=1
     fi
   fi
+  printf '%s|%s|%s|%s|Verilator %s, C++ %s|%s\n' "$group" "$gate_cells" "$test" \
+    "$smoke_result" "$verilate" "$compile" "$smoke_run" > "$dir/result.txt"
+}
 
-  printf '%s|%s|%s|%s|%s|%s|%s|%s|%s\n' "$group" "$gate_cells" "$reset_result" "$reset_build" \
-    "$reset_run" "$smoke_result" "$verilate" "$compile" "$smoke_run" > "$dir/result.txt"
+# Build and run one group: the top unit's own netlist and the group's parts at gate level,
+# every other part from RTL
+run_group() {
+  local kind=$1 group=$2
+  local dir=$out/$kind-${group//,/+}
+  local name module sub cells count failed=0 start
+  local gates=("$unit") rtl_parts=() netlists=() renames=()
+  local gate_cells=0 rtl_cells=0
+  mkdir -p "$dir/netlist" "$dir/icarus" "$dir/rtl"
+  : > "$dir/params.txt"
+  exec > "$dir/gates.log" 2>&1
+
+  # List the units at gate level and those from RTL, with their instance counts
+  local entries=" ${group//,/ } " entry excluded=" "
+  for entry in $entries; do
+    [[ $entry != *-* ]] || excluded+="$(tr '-' ' ' <<< "${entry#*-}") "
+  done
+  for name in $top_subs; do
+    if [[ $entries == *" $name "* || $entries == *" $name-"* ]]; then
+      gates+=("$name")
+    else
+      rtl_parts+=("$name")
+    fi
+  done
+  local tops=${#gates[@]}
+  for ((index = 1; index < tops; index++)); do
+    for sub in $(unit_subs "${gates[$index]}"); do
+      if [[ $excluded == *" $sub "* ]]; then
+        rtl_parts+=("$sub")
+      else
+        gates+=("$sub")
+      fi
+    done
+  done
+  local orphans=() blackboxes=()
+  for entry in $entries; do
+    if [[ $top_subs != *" $entry "* && $entry != *-* ]]; then
+      gates+=("$entry")
+      orphans+=("$(unit_field "$entry" 2)")
+      blackboxes+=(--blackboxed-module "$(unit_field "$entry" 2)")
+    fi
+  done
+  for name in "${rtl_parts[@]}"; do
+    grep "^$(unit_field "$name" 2) " "$out/params.txt" >> "$dir/params.txt"
+  done
+  for name in "${gates[@]}"; do
+    cp "$synth/$name/netlist.v" "$dir/netlist/$name.v"
+  done
+  declare -A instances=()
+  for name in "${gates[@]}"; do
+    module=$(unit_field "$name" 2)
+    if [ "$name" = "$unit" ]; then
+      instances[$module]=1
+    else
+      count=$(awk -v m="$module" '$1 == m {print $2}' "$out/params.txt")
+      parent=$(unit_field "${parent_of[$name]}" 2)
+      instances[$module]=$((count * ${instances[$parent]:-1}))
+    fi
+    cells=$(cell_count "$synth/$name/netlist.v")
+    gate_cells=$((gate_cells + cells * ${instances[$module]}))
+    echo "gates: gate level $name ($module), ${instances[$module]} x $cells cells"
+  done
+  for name in "${rtl_parts[@]}"; do
+    echo "gates: RTL $name ($(unit_field "$name" 2))"
+  done
+  echo "gates: $gate_cells cells at gate level"
+  echo "$gate_cells" > "$dir/gate_cells"
+
+  # Give every module that a netlist defines, but the top, a name of its own. The beam sum
+  # is synthesized for the beamformer's 8 terms, and the canceller from RTL takes 4.
+  for module in $(sed -n 's/^module \([^ (]*\).*/\1/p' "$dir"/netlist/*.v); do
+    [[ " $(unit_field "$unit" 2) ${orphans[*]} " == *" $module "* ]] ||
+      renames+=(-e "s/\\b$module\\b/gates_$module/g")
+  done
+  [ ${#renames[@]} -eq 0 ] || sed -i "${renames[@]}" "$dir"/netlist/*.v
+  cp "$dir"/netlist/*.v "$dir/icarus/"
+
+  # Put the small build's parameters on the parts simulated from RTL
+  while read -r module expected overrides; do
+    [ -n "$module" ] || continue
+    found=$(cat "$dir"/netlist/*.v | grep -c "^ *$module " || true)
+    if [ "$found" -ne "$expected" ]; then
+      echo "gates: FAILED, the netlists hold $found $module boxes, the small build $expected"
+      exit 1
+    fi
+    if [ -n "$overrides" ]; then
+      assignments=$(tr ' ' '\n' <<< "$overrides" | sed 's/^\([^=]*\)=\(.*\)/.\1(\2)/' | paste -sd, -)
+      sed -i "s/^\( *\)$module /\1$module #($assignments) /" "$dir"/netlist/*.v
+    fi
+  done < "$dir/params.txt"
+  modules=$(sed -n 's/^module \([^ (]*\).*/\1/p' "$dir"/netlist/*.v | paste -sd' ' -)
+
+  # Pick every RTL file but those of modules that a netlist defines
+  grep -E '_pkg\.sv$|^-G' rtl/dln_small.f > "$dir/rtl.f"
+  for file in $(grep -vE '_pkg\.sv$|^-G' rtl/dln_small.f); do
+    module=$(sed -n 's/^module \([a-z0-9_]*\).*/\1/p' "$file" | head -1)
+    [[ " $modules " == *" $module "* ]] || echo "$file" >> "$dir/rtl.f"
+  done
+
+  if [ "$kind" = reset ]; then
+    reset_run
+  else
+    test_run
+  fi
   [ "$failed" -eq 0 ]
 }
 
-# Run the groups, at most GATES_PARALLEL at once
-echo "gates: groups $groups, $parallel at a time, tools capped at $mem_gb GB"
+# Run the groups, at most GATES_PARALLEL at once, the test runs first
+runs=()
+for group in $test_groups; do runs+=("test:$group"); done
+for group in $reset_groups; do runs+=("reset:$group"); done
+echo "gates: $test groups $test_groups"
+echo "gates: reset groups $reset_groups"
+echo "gates: $parallel runs at a time, tools capped at $mem_gb GB"
 running=0
-for group in $groups; do
+for run in "${runs[@]}"; do
   if [ "$running" -ge "$parallel" ]; then
     wait -n || true
     running=$((running - 1))
   fi
-  echo "gates: group $group started at $(date +%H:%M)"
+  kind=${run%%:*}
+  group=${run#*:}
+  echo "gates: $kind run of $group started at $(date +%H:%M)"
   (
-    if run_group "$group"; then status=passed; else status=FAILED; fi
-    echo "$status" > "$out/${group//,/+}/status"
+    if run_group "$kind" "$group"; then status=passed; else status=FAILED; fi
+    echo "$status" > "$out/$kind-${group//,/+}/status"
   ) &
   running=$((running + 1))
   sleep 5
 done
 wait
 failed=0
-for group in $groups; do
-  dir=$out/${group//,/+}
-  grep "^gates: \|^  " "$dir/gates.log" | sed "s/^/[$group] /" || true
+for run in "${runs[@]}"; do
+  kind=${run%%:*}
+  group=${run#*:}
+  dir=$out/$kind-${group//,/+}
+  grep "^gates: \|^  " "$dir/gates.log" | sed "s/^/[$kind $group] /" || true
   if [ "$(cat "$dir/status" 2> /dev/null)" != passed ]; then
-    echo "gates: group $group FAILED at $(date +%H:%M)"
+    echo "gates: $kind run of $group FAILED"
     failed=1
   fi
 done
 
 # Tabulate every run
 {
-  printf '%-28s %9s  %-34s %-20s %-20s %-30s %-20s %-20s %s\n' group "gate cells" \
-    "reset from X" "Icarus build" "Icarus run" "$test" "Verilator" "C++ build" "test run"
-  total=0
-  for group in $groups; do
-    result=$out/${group//,/+}/result.txt
+  printf '%-40s %10s  %-14s %-32s %-48s %s\n' group "gate cells" run result build "run time"
+  for run in "${runs[@]}"; do
+    kind=${run%%:*}
+    group=${run#*:}
+    result=$out/$kind-${group//,/+}/result.txt
     if [ ! -f "$result" ]; then
-      printf '%-28s %9s  %s\n' "$group" - "FAILED, no result"
+      printf '%-40s %10s  %-14s %s\n' "$group" - "$kind" "FAILED, no result"
       failed=1
       continue
     fi
-    IFS='|' read -r name cells reset rbuild rrun smoke verilate compile run < "$result"
-    printf '%-28s %9s  %-34s %-20s %-20s %-30s %-20s %-20s %s\n' "$name" "$cells" "$reset" \
-      "$rbuild" "$rrun" "$smoke" "$verilate" "$compile" "$run"
+    IFS='|' read -r name cells label outcome build time < "$result"
+    printf '%-40s %10s  %-14s %-32s %-48s %s\n' "$name" "$cells" "$label" "$outcome" "$build" "$time"
   done
-  glue=$(cell_count "$synth/$unit/netlist.v")
-  echo "top unit $unit: $glue cells of its own, at gate level in every run"
+  echo "top unit $unit: $(cell_count "$synth/$unit/netlist.v") cells of its own, at gate level in every run"
 } > "$out/summary.txt"
 echo
 cat "$out/summary.txt"
