@@ -43,20 +43,31 @@ cell_count() {
   grep -c "_ASAP7_75t_R " "$1" || true
 }
 
-# Wait until the machine has the memory that a step needs, because layout runs share it
+# Wait until the machine has the memory that a step needs, because layout runs share it.
+# A step given the lock also waits for the other runs' large steps, which would otherwise
+# start on the same free memory before either has grown. memory_done releases it.
 wait_for_memory() {
-  local label=$1 needed=$2 waited=0 free_gb
+  local label=$1 needed=$2 lock=${3:-} waited=0 free_gb
+  if [ -n "$lock" ]; then
+    exec 9> "$out/memory.lock"
+    flock 9
+  fi
   while :; do
     free_gb=$(awk '/^MemAvailable/ {printf "%d", $2 / 1048576}' /proc/meminfo)
     [ "$free_gb" -ge "$needed" ] && return 0
     if [ "$waited" -ge $((wait_limit * 60)) ]; then
       echo "gates: $label FAILED, only $free_gb GB free after waiting $wait_limit minutes"
+      memory_done
       return 1
     fi
     [ "$waited" -eq 0 ] && echo "gates: $label waits for $needed GB free ($free_gb GB now)"
     sleep 30
     waited=$((waited + 30))
   done
+}
+
+memory_done() {
+  exec 9>&-
 }
 
 # Check the tools and the netlists of every unit below the top
@@ -177,7 +188,7 @@ reset_run() {
   local reset_result="not run" reset_build="-" reset_run="-"
   echo "gates: building the reset run with Icarus"
   start=$SECONDS
-  if ! wait_for_memory "Icarus build" "$mem_gb"; then
+  if ! wait_for_memory "Icarus build" "$mem_gb" lock; then
     failed=1
   elif ! (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: Icarus took %e s %M KB" \
     iverilog -g2012 -o "$dir/reset_x.vvp" -s tb_dln_reset_x \
@@ -211,6 +222,7 @@ reset_run() {
       failed=1
     fi
   fi
+  memory_done
   printf '%s|%s|reset from X|%s|Icarus %s|%s\n' "$group" "$gate_cells" "$reset_result" \
     "$reset_build" "$reset_run" > "$dir/result.txt"
 }
@@ -242,7 +254,7 @@ test_run() {
       echo "write_verilog -noattr $dir/gates_$top.v"
     } > "$dir/flatten_$top.ys"
     start=$SECONDS
-    if ! wait_for_memory "Yosys flatten" $((mem_gb / 2)); then
+    if ! wait_for_memory "Yosys flatten" $((mem_gb / 2)) lock; then
       smoke_result="not built, no memory free"
       failed=1
     elif ! (ulimit -v "$mem_kb" && TMPDIR=/tmp exec /usr/bin/time -f "%e s %M KB" \
@@ -254,6 +266,7 @@ test_run() {
     else
       echo "gates: Yosys took $(tail -1 "$dir/flatten.time") on $top"
     fi
+    memory_done
   done
 
   # Translate the testbench and the netlist to C++, with the packages it imports and
@@ -262,7 +275,7 @@ test_run() {
   if [ "$smoke_result" = "not run" ]; then
     echo "gates: translating tb_top on the netlist with Verilator"
     start=$SECONDS
-    if ! wait_for_memory "Verilator" "$mem_gb"; then
+    if ! wait_for_memory "Verilator" "$mem_gb" lock; then
       smoke_result="not built, no memory free"
       failed=1
     elif ! (ulimit -v "$mem_kb" && exec /usr/bin/time -f "gates: Verilator took %e s %M KB" \
@@ -280,6 +293,7 @@ test_run() {
       tail -1 "$dir/verilator.log"
       verilate=$(tail -1 "$dir/verilator.log" | sed -n 's/.* took //p')
     fi
+    memory_done
   fi
 
   # Compile the C++
@@ -331,8 +345,8 @@ run_group() {
   local kind=$1 group=$2
   local dir=$out/$kind-${group//,/+}
   local name module sub cells count failed=0 start
-  local gates=("$unit") rtl_parts=() netlists=() renames=()
-  local gate_cells=0 rtl_cells=0
+  local gates=("$unit") rtl_parts=() renames=()
+  local gate_cells=0
   mkdir -p "$dir/netlist" "$dir/icarus" "$dir/rtl"
   : > "$dir/params.txt"
   exec > "$dir/gates.log" 2>&1
@@ -391,10 +405,10 @@ run_group() {
     echo "gates: RTL $name ($(unit_field "$name" 2))"
   done
   echo "gates: $gate_cells cells at gate level"
-  echo "$gate_cells" > "$dir/gate_cells"
 
-  # Give every module that a netlist defines, but the top, a name of its own. The beam sum
-  # is synthesized for the beamformer's 8 terms, and the canceller from RTL takes 4.
+  # Give every module that a netlist defines a name of its own, but the top and a part
+  # alone inside its parent's RTL. The beam sum is synthesized for the beamformer's 8
+  # terms, and the canceller from RTL takes 4.
   for module in $(sed -n 's/^module \([^ (]*\).*/\1/p' "$dir"/netlist/*.v); do
     [[ " $(unit_field "$unit" 2) ${orphans[*]} " == *" $module "* ]] ||
       renames+=(-e "s/\\b$module\\b/gates_$module/g")
