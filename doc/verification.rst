@@ -575,62 +575,142 @@ Gate-level runs
 ---------------
 
 ``make gates`` simulates the small build's synthesized netlist (``make synth
-SYNTH_UNITS=top_small_hier``). The netlist is too large for either simulator in the
-machine's memory when it is taken whole, so the repeated arithmetic parts named in
-``GATES_RTL`` (by default ``afb_branch``, ``afb_fft``, ``cmac_small`` and ``qrd_icell``) are
-simulated from their RTL in the netlist's black boxes. Everything else is simulated at gate
-level: the ingress, the analysis bank's control and history, the beamformer control, the
-weight bank with the register file, loader and commit controller, the snapshot unit, the
-solver control and boundary cell, the canceller, the power meter, and the synthesis bank
-with its channels and skid buffers. Set ``GATES_RTL=`` to simulate the whole netlist.
+SYNTH_UNITS=top_small_units``), in which every unit of ``dln_top`` has a netlist of its own
+and only the top level's glue is mapped flat. The whole netlist (2,259,274 cells) fits
+neither simulator in the 6 GB that each tool may use (``GATES_MEM_GB``), so it is run in
+groups of units. In each run the glue and the group's units are at gate level and every
+other unit is simulated from its RTL. A group names units (``canc_small``), a unit without
+some of its repeated parts (``qrd_small-qrd_icell``) or a repeated part alone inside its
+parent's RTL (``qrd_icell``). The beam sum cannot go alone, because the canceller's RTL uses
+the same module with 4 terms. The reset runs have their own groups
+(``GATES_RESET_GROUPS``), because Icarus needs memory for every instance of a cell and
+Verilator mostly for every distinct module. Together the groups of each kind must put
+every unit at gate level, or the target fails.
 
-Because the black-box instances in the netlist carry no parameters, ``syn/gates_params.py``
-elaborates the small build with slang and finds the parameters that it gives every
-instance of each RTL part. Every instance in one parent must have the same parameters and
-port types. The values that differ from the module's defaults (``N_TERM`` of 8 on the beam
-sums) are put on the instances, and the module is elaborated again with them and compared
-with the build, local parameters and ports included. Any mismatch, or an instance count
-that differs from the netlist's, stops the run. Icarus also fails the run on a port whose
-width differs between the netlist and an RTL part.
+Because the black-box instances in the netlists carry no parameters,
+``syn/gates_params.py`` elaborates the small build with slang and finds the parameters
+that it gives every instance of each unit and repeated part. Every instance in one parent
+must have the same parameters and port types. Each netlist's own parameters, as listed in
+``syn/units.list``, are elaborated and compared with the build, local parameters and ports
+included, and any mismatch stops the target. The values that differ from a module's
+defaults are put on the instances of the units simulated from RTL, and an instance count
+that differs from the netlist's stops the run. Every module that a netlist defines is
+renamed (``gates_`` prefix), so that a gate-level module and the RTL of the same name can
+be in one run with different parameters. A repeated part alone inside its parent's RTL
+keeps its name, and its RTL is left out of the run. Icarus also fails a run on a port whose width
+differs between a netlist and an RTL unit.
 
 The reset run starts every flop and RAM bit at X in Icarus, with the ASAP7 cell models of
-the platform and the RTL parts translated by Yosys (``read_slang`` and ``proc``, with no
+the platform and the RTL units translated by Yosys (``read_slang`` and ``proc``, with no
 cell mapping). It holds ``rst_ni`` low for 8 cycles with every input idle, checks every
 control output against the reset table of the interface specification during reset and
 the clearing sweep, and requires every control output to be known for the 200 cycles after
 the release. The top-level test (``GATES_TEST``, by default ``dp_smoke``) runs on
 ``tb_top`` in Verilator, built with ``DLN_GATES`` and without the bound checkers, after
-Yosys has flattened the cells' Liberty functions into the netlist. Each tool is capped at
-``GATES_MEM_GB`` (10 GB by default).
-
-With the default ``GATES_RTL``, 825,049 cells are simulated at gate level. They are the
-698,894 cells of the block outside the repeated parts, the 9,611 of the beamformer
-control and two synthesis channels of 58,272. The RTL parts stand for 1,406,280 cells:
-eight analysis branches of 39,001, eight analysis FFTs of 20,928, twelve beam sums of
-40,905 and four internal cells of 108,997.
+Yosys has flattened the cells' Liberty functions into each netlist.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Simulator
+   * - Group
+     - Cells at gate level
+     - Run
      - Result
-     - Build
-     - Run time and memory
-   * - Reset from X
-     - Icarus 13
-     - Passed, 3,933 checks, 0 errors
-     - 385 s, 9.1 GB
-     - 245 s, 3.5 GB
-   * - ``dp_smoke``, seed 1
-     - Verilator 5.052
-     - Not built, Verilator stopped at the 10 GB cap
-     - Stopped after 513 s
-     - Not run
+     - Icarus or Verilator
+     - C++ build
+     - Simulation
+   * - ``afb_small-afb_branch-afb_fft``
+     - 292,572
+     - dp_smoke, Verilator
+     - passed
+     - 235 s, 3.1 GB
+     - 557 s, 1.9 GB
+     - 1 s, 17 MB
+   * - ``canc_small``
+     - 174,061
+     - dp_smoke, Verilator
+     - passed
+     - 189 s, 2.5 GB
+     - 549 s, 1.5 GB
+     - 1 s, 16 MB
+   * - ``qrd_small-qrd_icell``
+     - 117,802
+     - dp_smoke, Verilator
+     - passed
+     - 129 s, 1.8 GB
+     - 492 s, 1.3 GB
+     - 1 s, 14 MB
+   * - ``qrd_icell``
+     - -
+     - dp_smoke, Verilator
+     - still running at 23:30
+     - -
+     - -
+     - -
+   * - ``sfb_small``
+     - 117,879
+     - dp_smoke, Verilator
+     - passed
+     - 125 s, 1.7 GB
+     - 487 s, 1.3 GB
+     - 1 s, 14 MB
+   * - ``comb_small,afb_branch,afb_fft``
+     - 979,915
+     - dp_smoke, Verilator
+     - not built, Verilator failed
+     - 122 s, 6.0 GB
+     - -
+     - -
+   * - ``ingress_small,power_small,snap_small,rst_sync,wbank_small``
+     - 141,117
+     - dp_smoke, Verilator
+     - passed
+     - 182 s, 2.4 GB
+     - 512 s, 1.5 GB
+     - 1 s, 16 MB
+   * - ``afb_small-afb_branch-afb_fft,sfb_small``
+     - -
+     - reset from X, Icarus
+     - still running at 23:30
+     - -
+     - -
+     - -
+   * - ``afb_branch,afb_fft``
+     - -
+     - reset from X, Icarus
+     - not started at 23:30
+     - -
+     - -
+     - -
+   * - ``qrd_small``
+     - -
+     - reset from X, Icarus
+     - not started at 23:30
+     - -
+     - -
+     - -
+   * - ``comb_small``
+     - -
+     - reset from X, Icarus
+     - not started at 23:30
+     - -
+     - -
+     - -
+   * - ``canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small``
+     - -
+     - reset from X, Icarus
+     - not started at 23:30
+     - -
+     - -
+     - -
 
-The gate-level ``dp_smoke`` is listed as a known issue, and ``make gates`` fails until it
-passes. The whole netlist was not run in Icarus, because at the rate measured on the mixed
-one its compile would need about 24 GB.
+The table lists every run of one ``make gates JOBS=2``. In every group that Verilator
+could build, ``dp_smoke`` gave the same figures as on the RTL. The group of the
+beamformer control with its twelve beam sums and the analysis branches and FFTs alone
+stopped at the 6 GB cap in Verilator, so ``make gates`` fails and the gate-level
+``dp_smoke`` is listed as a known issue. The solver's internal cells alone needed 5.1 GB
+in Verilator against 1.9 GB for the solver control of about the same size, which suggests
+that Verilator expands the repeated instances of a module; this has not been checked.
 
 Planned cases
 -------------
