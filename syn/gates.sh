@@ -182,6 +182,12 @@ reset_run() {
       failed=1
     fi
     translated+=("$dir/rtl/$module.v")
+
+    # Drop the parameters that Yosys writes on a part alone, whose netlist has none
+    for part in "${orphans[@]}"; do
+      perl -0pi -e "s/^(\\s*)($part) #\\((?:\\s*\\.\\w+\\([^()]*\\),?)*\\s*\\)/\\1\\2/mg" \
+        "$dir/rtl/$module.v"
+    done
   done < "$dir/params.txt"
 
   # Start every flop at X in Icarus and check the control outputs through reset
