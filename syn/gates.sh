@@ -118,6 +118,10 @@ top_subs=" $(unit_subs "$unit" | paste -sd' ' -) "
 all_parts=$(tr -s ' ' ',' <<< "${top_subs# }" | sed 's/,$//')
 test_groups=$(tr -s ' ' <<< "${GATES_GROUPS:-$all_parts}" | sed 's/^ //; s/ $//')
 reset_groups=$(tr -s ' ' <<< "${GATES_RESET_GROUPS:-$test_groups}" | sed 's/^ //; s/ $//')
+
+# Skip a kind of run given as none, which leaves its units uncovered
+[ "$test_groups" != none ] || test_groups=""
+[ "$reset_groups" != none ] || reset_groups=""
 uncovered=""
 for kind in test reset; do
   declare -A covered=(["$unit"]=1)
