@@ -641,12 +641,12 @@ Yosys has flattened the cells' Liberty functions into each netlist.
      - 492 s, 1.3 GB
      - 1 s, 14 MB
    * - ``qrd_icell``
-     - -
+     - 436,000
      - dp_smoke, Verilator
-     - still running at 23:30
-     - -
-     - -
-     - -
+     - passed
+     - 310 s, 4.8 GB
+     - 1494 s, 2.4 GB
+     - 6 s, 25 MB
    * - ``sfb_small``
      - 117,879
      - dp_smoke, Verilator
@@ -669,48 +669,52 @@ Yosys has flattened the cells' Liberty functions into each netlist.
      - 512 s, 1.5 GB
      - 1 s, 16 MB
    * - ``afb_small-afb_branch-afb_fft,sfb_small``
-     - -
+     - 410,439
      - reset from X, Icarus
-     - still running at 23:30
+     - passed, 3933 checks, 0 errors
+     - 307 s, 4.4 GB
      - -
-     - -
-     - -
+     - 149 s, 1.7 GB
    * - ``afb_branch,afb_fft``
-     - -
+     - 479,444
      - reset from X, Icarus
-     - not started at 23:30
-     - -
+     - not built
+     - 5 s, 957 MB
      - -
      - -
    * - ``qrd_small``
-     - -
+     - 553,790
      - reset from X, Icarus
-     - not started at 23:30
+     - passed, 3933 checks, 0 errors
+     - 174 s, 5.1 GB
      - -
-     - -
-     - -
+     - 102 s, 2.1 GB
    * - ``comb_small``
-     - -
+     - 500,483
      - reset from X, Icarus
-     - not started at 23:30
+     - passed, 3933 checks, 0 errors
+     - 170 s, 5.0 GB
      - -
-     - -
-     - -
+     - 99 s, 2.1 GB
    * - ``canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small``
-     - -
+     - 315,166
      - reset from X, Icarus
-     - not started at 23:30
+     - passed, 3933 checks, 0 errors
+     - 193 s, 3.7 GB
      - -
-     - -
-     - -
+     - 88 s, 1.4 GB
 
 The table lists every run of one ``make gates JOBS=2``. In every group that Verilator
-could build, ``dp_smoke`` gave the same figures as on the RTL. The group of the
-beamformer control with its twelve beam sums and the analysis branches and FFTs alone
-stopped at the 6 GB cap in Verilator, so ``make gates`` fails and the gate-level
-``dp_smoke`` is listed as a known issue. The solver's internal cells alone needed 5.1 GB
-in Verilator against 1.9 GB for the solver control of about the same size, which suggests
-that Verilator expands the repeated instances of a module; this has not been checked.
+could build, ``dp_smoke`` gave the same figures as on the RTL, and every reset run that
+Icarus could build passed. The group of the beamformer control with its twelve beam sums
+and the analysis branches and FFTs alone stopped at the 6 GB cap in Verilator, so
+``make gates`` fails and the gate-level ``dp_smoke`` is listed as a known issue. The
+solver's internal cells alone needed 5.1 GB in Verilator against 1.9 GB for the solver
+control of about the same size, which suggests that Verilator expands the repeated
+instances of a module; this has not been checked. A second run of that group alone (``GATES_GROUPS=none
+GATES_RESET_GROUPS=afb_branch,afb_fft``), with the parameters dropped from those instances,
+passed with 3,933 checks and no error, so every cell of the netlist has passed the reset
+from X at gate level in one of the runs.
 
 Planned cases
 -------------

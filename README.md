@@ -188,7 +188,8 @@ once in the reset runs and once in the `dp_smoke` runs. A group can name a unit
 alone inside its parent's RTL (`qrd_icell`). Icarus needs memory for every instance and
 Verilator mostly for every distinct module, so the reset runs (`GATES_RESET_GROUPS`) and the
 test runs (`GATES_GROUPS`) have their own groups. At most two runs go at once
-(`GATES_PARALLEL`), and each step waits until the machine has the memory it may need.
+(`GATES_PARALLEL`), each step waits until the machine has the memory it may need, and the
+large steps (Icarus, the cell flattening and Verilator) start one at a time.
 `make gates` passes only if every run passes and the groups cover every unit.
 
 | Group | Cells at gate level | Run | Result | Icarus or Verilator | C++ build | Simulation |
@@ -196,27 +197,32 @@ test runs (`GATES_GROUPS`) have their own groups. At most two runs go at once
 | `afb_small-afb_branch-afb_fft` | 292,572 | dp_smoke, Verilator | passed | 235 s, 3.1 GB | 557 s, 1.9 GB | 1 s, 17 MB |
 | `canc_small` | 174,061 | dp_smoke, Verilator | passed | 189 s, 2.5 GB | 549 s, 1.5 GB | 1 s, 16 MB |
 | `qrd_small-qrd_icell` | 117,802 | dp_smoke, Verilator | passed | 129 s, 1.8 GB | 492 s, 1.3 GB | 1 s, 14 MB |
-| `qrd_icell` | - | dp_smoke, Verilator | still running at 23:30 | - | - | - |
+| `qrd_icell` | 436,000 | dp_smoke, Verilator | passed | 310 s, 4.8 GB | 1494 s, 2.4 GB | 6 s, 25 MB |
 | `sfb_small` | 117,879 | dp_smoke, Verilator | passed | 125 s, 1.7 GB | 487 s, 1.3 GB | 1 s, 14 MB |
 | `comb_small,afb_branch,afb_fft` | 979,915 | dp_smoke, Verilator | not built, Verilator failed | 122 s, 6.0 GB | - | - |
 | `ingress_small,power_small,snap_small,rst_sync,wbank_small` | 141,117 | dp_smoke, Verilator | passed | 182 s, 2.4 GB | 512 s, 1.5 GB | 1 s, 16 MB |
-| `afb_small-afb_branch-afb_fft,sfb_small` | - | reset from X, Icarus | still running at 23:30 | - | - | - |
-| `afb_branch,afb_fft` | - | reset from X, Icarus | not started at 23:30 | - | - | - |
-| `qrd_small` | - | reset from X, Icarus | not started at 23:30 | - | - | - |
-| `comb_small` | - | reset from X, Icarus | not started at 23:30 | - | - | - |
-| `canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small` | - | reset from X, Icarus | not started at 23:30 | - | - | - |
+| `afb_small-afb_branch-afb_fft,sfb_small` | 410,439 | reset from X, Icarus | passed, 3933 checks, 0 errors | 307 s, 4.4 GB | - | 149 s, 1.7 GB |
+| `afb_branch,afb_fft` | 479,444 | reset from X, Icarus | not built | 5 s, 957 MB | - | - |
+| `qrd_small` | 553,790 | reset from X, Icarus | passed, 3933 checks, 0 errors | 174 s, 5.1 GB | - | 102 s, 2.1 GB |
+| `comb_small` | 500,483 | reset from X, Icarus | passed, 3933 checks, 0 errors | 170 s, 5.0 GB | - | 99 s, 2.1 GB |
+| `canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small` | 315,166 | reset from X, Icarus | passed, 3933 checks, 0 errors | 193 s, 3.7 GB | - | 88 s, 1.4 GB |
 
 The table lists every run of one `make gates JOBS=2`, started at 22:00 on a machine shared
-with three layout runs, whose memory held most steps back until enough was free. The
-glue's 12 cells are at gate level in every run. `dp_smoke` passed in every group that
-Verilator could build, with the same figures as on the RTL (-73.6 dB error and 334 cycles
-of latency). The group of the beamformer control with its twelve beam sums and the
-analysis branches and FFTs alone stopped at the 6 GB cap in Verilator, so those parts
-(979,903 cells) have not run `dp_smoke` at gate level, and `make gates` fails (see the
-known issues). Before this run, a reset run of the solver group (`qrd_small`, 553,778
-cells) passed in Icarus with 3,933 checks and no error, built in 147 s and 5.4 GB, in a
-run of `make gates` that was then stopped to change the groups. The whole analysis bank in
-one group (771,992 cells) stopped at the 6 GB cap in Icarus after 303 s.
+with three layout runs, whose memory held most steps back until enough was free. That run
+was made before the large steps were made to start one at a time. The glue's 12 cells are
+at gate level in every run. `dp_smoke` passed in every group that Verilator could build,
+with the same figures as on the RTL (-73.6 dB error and 334 cycles of latency), and every
+reset run that Icarus could build passed. The group of the beamformer control with its
+twelve beam sums and the analysis branches and FFTs alone stopped at the 6 GB cap in
+Verilator, so those parts (979,903 cells) have not run `dp_smoke` at gate level, and
+`make gates` fails (see the known issues). The reset run of the analysis branches and FFTs
+alone was not built, because Yosys wrote the RTL of the analysis bank with parameters on
+their instances, which their netlists do not have. A second `make gates JOBS=2 GATES_GROUPS=none GATES_RESET_GROUPS=afb_branch,afb_fft`, with
+the parameters dropped from those instances, then passed that run (479,444 cells at gate
+level, 3,933 checks and no error, built in 147 s and 4.8 GB, run in 354 s and 2.0 GB), so
+every cell of the netlist has passed the reset from X at gate level in one of the runs.
+An earlier run of the whole analysis bank in one group (771,992 cells) stopped at the 6 GB
+cap in Icarus after 303 s.
 
 ### Layout
 
@@ -303,8 +309,8 @@ the list, because only their parts fit under 40,000 cells.
   control (117,790 cells) only 1.9 GB, so Verilator seems to expand the repeated
   instances of a module, which has not been checked. The beam sums cannot run alone
   inside the beamformer's RTL, because the canceller's RTL uses the same module with
-  other parameters. Every other unit passed `dp_smoke` at gate level. The reset runs
-  that had not finished when the runs were stopped are marked in the gate-level table.
+  other parameters. Every other unit passed `dp_smoke` at gate level, and every cell of
+  the netlist passed the reset from X at gate level in one of the reset runs.
 - Not built yet: layout (`make pnr`). `make coverage` is not part of
   CI yet. Its last complete run, on an earlier state of the RTL without the latest tests,
   gave 99.7% of Verilator's line points and 99.6% of its branch points with every cover
