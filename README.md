@@ -66,14 +66,14 @@ table of 30 deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a 
 `rtl/` against the test that must catch it, and `MUTANT_ROWS=m07,m10` runs only the rows
 named. `make proto` regenerates the prototype table,
 and `make synth` runs the RAM wrapper check (`make ram-check`) and the unit synthesis and
-timing. `make gates` takes the small build's synthesized netlist to gate level, with the
-repeated arithmetic parts named in `GATES_RTL` simulated from their RTL (see the synthesis
-section). It first starts every flop at X in Icarus with the ASAP7 cell models, holds
-`rst_ni` low for 8 cycles and checks every control output of the reset table in the
-interface specification for 200 cycles after the release. It also compares them with the
-table's values during reset and the clearing sweep. It then runs `dp_smoke` on `tb_top` in
-Verilator, built with `DLN_GATES` and without the bound checkers, which need the RTL
-hierarchy. `make pnr` lays out the small build's blocks with the OpenROAD flow, which must
+timing. `make gates` takes the small build's synthesized netlist to gate level in groups of
+units, each run with the other units simulated from their RTL (see the synthesis
+section). For each group in `GATES_RESET_GROUPS` it starts every flop at X in Icarus with
+the ASAP7 cell models, holds `rst_ni` low for 8 cycles and checks every control output of
+the reset table in the interface specification for 200 cycles after the release. It also
+compares them with the table's values during reset and the clearing sweep. For each group
+in `GATES_GROUPS` it runs `dp_smoke` on `tb_top` in Verilator, built with `DLN_GATES` and
+without the bound checkers, which need the RTL hierarchy. `make pnr` lays out the small build's blocks with the OpenROAD flow, which must
 be in `$FLOW_HOME`. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
 Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
 specification, the microarchitecture, the filter bank design, the design review and the
@@ -163,32 +163,77 @@ before the split.
 | qrd internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
 | synthesis channel (sfb_chan) | 2 | 58,135 | 16 | 66 ps |
 
-`make gates` simulates this netlist. Taken whole it would fit neither simulator in 10 GB, so
-the four repeated arithmetic parts in `GATES_RTL` are simulated from their RTL inside the
-netlist's black boxes, with the parameters that the small build gives them (checked
-against the build with slang, and `N_TERM` of 8 put back on the beam sums). The rest of
-the block stays at gate level: the ingress, the analysis bank's control and history, the
-beamformer control, the weight bank with the register file, loader and commit controller,
-the snapshot unit, the solver control and boundary cell, the canceller, the power meter,
-and the synthesis bank with its channels and skid buffers. Set `GATES_RTL=` to simulate
-the whole netlist.
+For the gate-level runs the small build is synthesized a second time with every unit of
+`dln_top` in a netlist of its own (`make synth SYNTH_UNITS=top_small_units`), so that only
+the top level's glue is mapped flat. Each unit is synthesized with the parameters that the
+small build gives it, and its repeated parts are mapped once each as above. With Yosys and
+OpenROAD capped at 6 GB (`SYNTH_MEM_GB=6`), every unit was synthesized and timed, but the
+timing of the whole block ran out of memory, so the block is timed whole only as
+`top_small_hier` above.
 
-| Part | Instances | Cells each | Simulated as |
-| --- | --- | --- | --- |
-| block outside the repeated parts (dln_top) | 1 | 698,894 | gates |
-| comb control (comb_small) | 1 | 9,611 | gates |
-| synthesis channel (sfb_chan) | 2 | 58,272 | gates |
-| analysis branch (afb_branch) | 8 | 39,001 | RTL |
-| analysis FFT (afb_fft) | 8 | 20,928 | RTL |
-| beam sum of 8 terms (cmac_small) | 12 | 40,905 | RTL |
-| qrd internal cell (qrd_icell) | 4 | 108,997 | RTL |
+| Unit (netlist) | Instances | Cells each |
+| --- | --- | --- |
+| top-level glue (top_small_units) | 1 | 12 |
+| reset synchronizer (rst_sync) | 1 | 5 |
+| ingress (ingress_small) | 1 | 86,832 |
+| analysis bank control and history (afb_small) | 1 | 292,560 |
+| analysis branch (afb_branch) | 8 | 39,001 |
+| analysis FFT (afb_fft) | 8 | 20,928 |
+| beamformer control (comb_small) | 1 | 9,611 |
+| beam sum of 8 terms (cmac_small) | 12 | 40,905 |
+| snapshot unit (snap_small) | 1 | 7,106 |
+| solver control, boundary cell and back-substitution (qrd_small) | 1 | 117,790 |
+| solver internal cell (qrd_icell) | 4 | 108,997 |
+| canceller (canc_small) | 1 | 174,049 |
+| synthesis bank control (sfb_small) | 1 | 1,323 |
+| synthesis channel (sfb_chan) | 2 | 58,272 |
+| power meter (power_small) | 1 | 24,866 |
+| weight bank (wbank_small) | 1 | 22,296 |
 
-In all, 825,049 cells are simulated at gate level and 1,406,280 cells' worth from RTL.
+The netlist holds 2,259,274 cells in all. Taken whole it fits neither simulator in the
+6 GB that each tool may use (`GATES_MEM_GB`), so `make gates` runs it in groups of units.
+In each run the top-level glue and the group's units are simulated at gate level and every
+other unit from its RTL, and the groups together put every cell at gate level at least
+once in the reset runs and once in the `dp_smoke` runs. A group can name a unit
+(`canc_small`), a unit without some of its parts (`qrd_small-qrd_icell`), or a repeated part
+alone inside its parent's RTL (`qrd_icell`). Icarus needs memory for every instance and
+Verilator mostly for every distinct module, so the reset runs (`GATES_RESET_GROUPS`) and the
+test runs (`GATES_GROUPS`) have their own groups. At most two runs go at once
+(`GATES_PARALLEL`), each step waits until the machine has the memory it may need, and the
+large steps (Icarus, the cell flattening and Verilator) start one at a time.
+`make gates` passes only if every run passes and the groups cover every unit.
 
-| Gate-level run | Simulator | Result | Build | Run |
-| --- | --- | --- | --- | --- |
-| Reset from X, 8 cycles in reset and 200 after | Icarus 13 | passed, 3,933 checks, 0 errors | 385 s, 9.1 GB | 245 s, 3.5 GB |
-| `dp_smoke`, seed 1 | Verilator 5.052 | not built, Verilator stopped at the 10 GB cap | stopped after 513 s | not run |
+| Group | Cells at gate level | Run | Result | Icarus or Verilator | C++ build | Simulation |
+| --- | --- | --- | --- | --- | --- | --- |
+| `afb_small-afb_branch-afb_fft` | 292,572 | dp_smoke, Verilator | passed | 235 s, 3.1 GB | 557 s, 1.9 GB | 1 s, 17 MB |
+| `canc_small` | 174,061 | dp_smoke, Verilator | passed | 189 s, 2.5 GB | 549 s, 1.5 GB | 1 s, 16 MB |
+| `qrd_small-qrd_icell` | 117,802 | dp_smoke, Verilator | passed | 129 s, 1.8 GB | 492 s, 1.3 GB | 1 s, 14 MB |
+| `qrd_icell` | 436,000 | dp_smoke, Verilator | passed | 310 s, 4.8 GB | 1494 s, 2.4 GB | 6 s, 25 MB |
+| `sfb_small` | 117,879 | dp_smoke, Verilator | passed | 125 s, 1.7 GB | 487 s, 1.3 GB | 1 s, 14 MB |
+| `comb_small,afb_branch,afb_fft` | 979,915 | dp_smoke, Verilator | not built, Verilator failed | 122 s, 6.0 GB | - | - |
+| `ingress_small,power_small,snap_small,rst_sync,wbank_small` | 141,117 | dp_smoke, Verilator | passed | 182 s, 2.4 GB | 512 s, 1.5 GB | 1 s, 16 MB |
+| `afb_small-afb_branch-afb_fft,sfb_small` | 410,439 | reset from X, Icarus | passed, 3933 checks, 0 errors | 307 s, 4.4 GB | - | 149 s, 1.7 GB |
+| `afb_branch,afb_fft` | 479,444 | reset from X, Icarus | not built | 5 s, 957 MB | - | - |
+| `qrd_small` | 553,790 | reset from X, Icarus | passed, 3933 checks, 0 errors | 174 s, 5.1 GB | - | 102 s, 2.1 GB |
+| `comb_small` | 500,483 | reset from X, Icarus | passed, 3933 checks, 0 errors | 170 s, 5.0 GB | - | 99 s, 2.1 GB |
+| `canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small` | 315,166 | reset from X, Icarus | passed, 3933 checks, 0 errors | 193 s, 3.7 GB | - | 88 s, 1.4 GB |
+
+The table lists every run of one `make gates JOBS=2`, started at 22:00 on a machine shared
+with three layout runs, whose memory held most steps back until enough was free. That run
+was made before the large steps were made to start one at a time. The glue's 12 cells are
+at gate level in every run. `dp_smoke` passed in every group that Verilator could build,
+with the same figures as on the RTL (-73.6 dB error and 334 cycles of latency), and every
+reset run that Icarus could build passed. The group of the beamformer control with its
+twelve beam sums and the analysis branches and FFTs alone stopped at the 6 GB cap in
+Verilator, so those parts (979,903 cells) have not run `dp_smoke` at gate level, and
+`make gates` fails (see the known issues). The reset run of the analysis branches and FFTs
+alone was not built, because Yosys wrote the RTL of the analysis bank with parameters on
+their instances, which their netlists do not have. A second `make gates JOBS=2 GATES_GROUPS=none GATES_RESET_GROUPS=afb_branch,afb_fft`, with
+the parameters dropped from those instances, then passed that run (479,444 cells at gate
+level, 3,933 checks and no error, built in 147 s and 4.8 GB, run in 354 s and 2.0 GB), so
+every cell of the netlist has passed the reset from X at gate level in one of the runs.
+An earlier run of the whole analysis bank in one group (771,992 cells) stopped at the 6 GB
+cap in Icarus after 303 s.
 
 ### Layout
 
@@ -274,16 +319,15 @@ the list, because only their parts fit under 40,000 cells.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- `make gates` fails on the small build, because `dp_smoke` has not passed at gate level.
-  The reset from X passes in Icarus with the repeated arithmetic parts from RTL, but the
-  same mixed netlist (825,049 cells at gate level) does not build in Verilator within its
-  10 GB cap (`GATES_MEM_GB`). Yosys flattened the cell functions in 358 s and 8.6 GB, and
-  Verilator then ran out of memory at the cap after 513 s, before the C++ build. In a
-  separate trial on one qrd internal cell (108,997 cells), Verilator needed 1.6 GB before
-  the C++ build, and the C++ build of an analysis FFT (20,928 cells) took 206 s on two
-  jobs, so the mixed netlist would need about 12 GB and over two hours.
-  The whole netlist was not tried in Icarus, because the mixed one took 9.1 GB to compile
-  and the whole one, at the same rate, would take about 24 GB.
+- `make gates` fails on the small build, because the beamformer control with its twelve
+  beam sums and the analysis branches and FFTs (979,903 cells) have not run `dp_smoke` at
+  gate level. Their group stopped at the 6 GB cap in Verilator after 122 s, before the C++
+  build. The solver's four internal cells alone needed 5.1 GB in Verilator and the solver
+  control (117,790 cells) only 1.9 GB, so Verilator seems to expand the repeated
+  instances of a module, which has not been checked. The beam sums cannot run alone
+  inside the beamformer's RTL, because the canceller's RTL uses the same module with
+  other parameters. Every other unit passed `dp_smoke` at gate level, and every cell of
+  the netlist passed the reset from X at gate level in one of the reset runs.
 - Layout (`make pnr`, see Layout) is complete for two small solver blocks only. The
   snapshot scheduler and the ingress lane route cleanly and meet setup but miss hold at
   the fast corner by 21.7 ps and 18.3 ps on output ports (snap after two attempts, the
