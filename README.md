@@ -241,61 +241,70 @@ cap in Icarus after 303 s.
 2170 ps, from one flow configuration and one SDC in `syn/pnr/`, with setup and hold
 checked at the slow (WC) and fast (BC) corners. The blocks and their parameters are
 listed in `syn/pnr/blocks.list`. A unit over 40,000 cells after synthesis is split into
-its sub-blocks or laid out at a reduced size. Every port is timed against a virtual clock
-whose source latency (200 ps) stands for a neighbouring block's clock tree, with input
-delays of 434 ps (maximum) and 108.5 ps (minimum) and output delays of 434 ps and 0 ps.
-You can pick blocks with `PNR_BLOCKS="snap power"` and set the build folder with
-`PNR_BUILD`. `syn/pnr_report.py` reads the flow's reports and prints the table below. It
-fails on a block whose reports are missing, on a line it cannot parse, and on a block
-with a DRC violation, an unrouted net or a negative slack.
+its sub-blocks or laid out at a reduced size. You can pick blocks with
+`PNR_BLOCKS="snap power"` and set the build folder with `PNR_BUILD`. `syn/pnr_report.py`
+reads the flow's reports and prints the table below. It fails on a block whose reports
+are missing, on a line it cannot parse, and on a block with a DRC violation, an unrouted
+net or a negative slack.
 
-Slacks are in ps and cells exclude the macros. The hold repair margin was 10 ps for
-snap, ingress_lane and qrd_forget, and 60 ps for qrd_gain.
+Every port is timed against a virtual clock that stands for a neighbouring block's flops,
+with input delays of 434 ps (maximum) and 108.5 ps (minimum) and output delays of 434 ps
+and 0 ps. The neighbour's clock tree is taken as 250 ps at the slow corner and 150 ps at
+the fast corner, which round up the insertion delays of the blocks laid out here (about
+150 to 220 ps and 110 to 180 ps). One SDC serves both corners, so the virtual clock
+carries the slow corner's latency, where setup binds, and the minimum delays carry the
+100 ps difference, so that the hold checks see the fast corner's latency. The corner
+report (`syn/pnr/corner_slack.tcl`) then times each corner again with its own latency and
+the unshifted minimum delays, and the table gives those figures. An earlier SDC used one
+200 ps latency at both corners, which overstated hold at the fast corner, and the
+snapshot unit and the ingress lane missed hold on output ports by about 20 ps with it.
+
+Slacks are in ps and cells exclude the macros. Every block was run with a core
+utilization of 40%, a placement density of 0.60 and a hold repair margin of 35 ps, except
+sfb_ola_sum, whose margin is 15 ps (see below).
 
 | Block | Top and parameters | Cells | Macros | Die area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| snap | dln_snap (N_USER=2, N_AUX=4) | 7,270 | 16 | 7,824 | 700.0 | 55.7 | 1170.0 | -21.7 | 0 | 0 |
-| ingress_lane | dln_ingress (N_ELEM=1) | 16,003 | 0 | 5,891 | 176.5 | 48.7 | 785.4 | -18.3 | 0 | 0 |
-| qrd_forget | dln_qrd_forget | 1,386 | 0 | 657 | 1061.3 | 64.7 | 1329.4 | 1.6 | 0 | 0 |
-| qrd_gain | dln_qrd_gain (WIDTH=32, INVERSE=1) | 2,084 | 0 | 1,092 | 701.1 | 122.4 | 1157.4 | 49.2 | 0 | 0 |
+| snap | dln_snap (N_USER=2, N_AUX=4) | 7,247 | 16 | 7,787 | 573.9 | 67.8 | 1192.9 | 20.1 | 0 | 0 |
+| qrd_forget | dln_qrd_forget | 1,386 | 0 | 657 | 1016.5 | 66.9 | 1383.5 | 29.0 | 0 | 0 |
+| qrd_gain | dln_qrd_gain (WIDTH=32, INVERSE=1) | 2,084 | 0 | 1,092 | 645.7 | 68.5 | 1204.6 | 29.9 | 0 | 0 |
+| sfb_weight_lo | dln_sfb_ola_weight (FIRST_GROUP=0, N_GROUP=8) | 22,222 | 0 | 7,366 | 161.2 | 29.0 | 1223.2 | 4.1 | 0 | 0 |
 
-The solver's forgetting-factor stage (qrd_forget) and gain stage (qrd_gain) meet every
-check. The snapshot scheduler and the ingress lane miss hold at the fast corner on output
-ports (by 21.7 ps on `snap_qrd_issue` and 18.3 ps on `ingress_wbank_time`), because the
-hold repair after global routing left only its 10 ps margin and the extracted final
-timing lost about 30 ps more. A second attempt at snap with a 60 ps margin stopped in
-clock tree synthesis, where the hold repair reached its buffer limit with 2,133 endpoints under
-the margin, so the figures above are the best for snap. The margin is now 35 ps. The
-second attempt at ingress_lane and a first run of sfb_skid, both with that margin, were
-stopped before routing (ingress_lane in global placement, sfb_skid in floorplan), so the
-ingress_lane figures above are its best.
-
-The other blocks have not been laid out. The synthesized cell counts of those that were
-synthesized are as follows.
+These four blocks meet every check at both corners. The snapshot unit, which missed hold
+at the fast corner by 21.7 ps on its output ports under the earlier SDC, meets it with
+20.1 ps to spare. The other blocks have not been laid out to the end, for the reasons in
+the next table. Detailed routing took 30 to 70 minutes a block and 5 to 8.5 GB, so only
+two blocks can route at once on the 23 GB machine beside other work, and two runs were
+stopped by the machine's memory limit when more ran at once.
 
 | Block | Top and parameters | Cells after synthesis | Status |
 | --- | --- | --- | --- |
-| power | dln_power (N_USER=2) | 35,626 | not run |
-| sfb_skid | dln_sfb_skid | 13,209 | stopped before routing |
-| comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | not run |
+| ingress_lane | dln_ingress (N_ELEM=1) | 16,380 | stopped in detailed routing twice (memory limit, then a stopped session), not finished |
+| afb_half | dln_afb_branch_half | 30,029 | stopped in detailed routing twice, as for ingress_lane, not finished |
+| sfb_ola_sum | dln_sfb_ola_sum | 4,354 | first run stopped in clock tree synthesis, where the hold repair reached its buffer limit with 757 macro input pins under the 35 ps margin (the RAM macros ask for 50 ps of hold); the second, with a 15 ps margin, passed clock tree synthesis and was stopped in detailed routing, not finished |
+| cordic_rot | dln_cordic_rot (WIDTH=32, ITER=27, PREROT=1) | 29,990 | stopped in detailed routing with 7,464 violations after its second pass, to free memory, not finished |
+| sfb_weight_hi | dln_sfb_ola_weight (FIRST_GROUP=8, N_GROUP=8) | 22,913 | not run |
+| sfb_skid | dln_sfb_skid | 13,209 | not run |
 | wbank | dln_wbank (N_ELEM=8, N_USER=2, N_AUX=4) | 22,733 | not run |
 | afb_fft | dln_afb_fft | 27,335 | not run |
 | sfb_ifft | dln_ifft32 | 25,100 | not run |
-| sfb_weight_lo | dln_sfb_ola_weight (FIRST_GROUP=0, N_GROUP=8) | 22,222 | not run |
-| sfb_weight_hi | dln_sfb_ola_weight (FIRST_GROUP=8, N_GROUP=8) | 22,913 | not run |
-| sfb_ola_sum | dln_sfb_ola_sum | 4,354 (16 of them macros) | not run |
-| afb_branch | dln_afb_branch | 59,538 | over 40,000 cells |
+| comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | not run |
+| power | dln_power (N_USER=2) | 35,626 | not run |
+| cordic_vec, qrd_bsub, canc_beam, cmac_sum | see `syn/pnr/blocks.list` | not synthesized in the flow | not run |
+
+The cell counts of wbank, afb_fft, sfb_ifft, comb_ctrl, power and sfb_skid come from the
+flow's synthesis of an earlier state of the RTL. The weight bank has since lost one unused
+input.
 
 The synthesis overlap-add (`dln_sfb_ola`, 45,560 cells whole) is laid out as its three
 sub-blocks, which together hold all of its logic: two tap-group weighting blocks of eight
 groups each, which differ only in their coefficients, and the partial-sum block with the
 RAM, the adders and the output rounding. Each weighting block rounds the inverse FFT
 outputs for itself, so that it can be laid out alone. The analysis polyphase branch
-(`dln_afb_branch`) has no parameter and no sub-block to split it by, so it cannot be laid
-out until its RTL is split. The blocks cordic_rot, cordic_vec, qrd_bsub,
-canc_beam and cmac_sum were not synthesized or laid out. The
-solver's boundary and internal cells and its control, with the cell array, are not in
-the list, because only their parts fit under 40,000 cells.
+(`dln_afb_branch`, 59,538 cells whole) is laid out as its two halves, one per frame
+parity, which are the same module. The solver's boundary and internal cells and its
+control, with the cell array, are not in the list, because only their parts fit under
+40,000 cells.
 
 ## Known issues
 
@@ -328,13 +337,11 @@ the list, because only their parts fit under 40,000 cells.
   inside the beamformer's RTL, because the canceller's RTL uses the same module with
   other parameters. Every other unit passed `dp_smoke` at gate level, and every cell of
   the netlist passed the reset from X at gate level in one of the reset runs.
-- Layout (`make pnr`, see Layout) is complete for two small solver blocks only. The
-  snapshot scheduler and the ingress lane route cleanly and meet setup but miss hold at
-  the fast corner by 21.7 ps and 18.3 ps on output ports (snap after two attempts, the
-  ingress lane after one, its second stopped before routing). The
-  analysis polyphase branch (59,538 cells) and the synthesis overlap-add (45,560 cells)
-  are over the 40,000-cell limit and must be split in the RTL before they can be laid
-  out, and the other blocks have not been run.
+- Layout (`make pnr`, see Layout) is complete for four of the small build's blocks
+  (snap, qrd_forget, qrd_gain and sfb_weight_lo), which meet every check at both corners.
+  Four more (ingress_lane, afb_half, sfb_ola_sum and cordic_rot) were stopped in detailed
+  routing before they finished, and the other eleven have not been run. `make pnr`
+  therefore fails.
 - Coverage misses one reachable branch, the saturation of the ingress gap-run counter,
   because no test holds a lane in gaps for more than 65,535 cycles. Verilator gives package
   functions no points and never counts an `if` arm that ends in `return`, so the saturation
