@@ -933,10 +933,10 @@ The two ``adp_mask`` tests failed as listed known issues and contribute no data.
      - Result
    * - RTL line points
      - 90% or more
-     - 599 of 599 (100.0%)
+     - 596 of 596 (100.0%)
    * - RTL branch points
      - 90% or more
-     - 498 of 499 (99.8%)
+     - 500 of 501 (99.8%)
    * - Points excluded by 12 rules
      - every one with a reason
      - 22
