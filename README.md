@@ -279,7 +279,7 @@ stopped by the machine's memory limit when more ran at once.
 
 | Block | Top and parameters | Cells after synthesis | Status |
 | --- | --- | --- | --- |
-| ingress_lane | dln_ingress (N_ELEM=1) | 16,380 | stopped in detailed routing twice (memory limit, then a stopped session), not finished |
+| ingress_lane | dln_ingress (N_ELEM=1) | 16,380 | stopped in detailed routing twice (once by the machine's memory limit, once from outside), not finished |
 | afb_half | dln_afb_branch_half | 30,029 | stopped in detailed routing twice, as for ingress_lane, not finished |
 | sfb_ola_sum | dln_sfb_ola_sum | 4,354 | first run stopped in clock tree synthesis, where the hold repair reached its buffer limit with 757 macro input pins under the 35 ps margin (the RAM macros ask for 50 ps of hold); the second and third, with a 15 ps margin, passed clock tree synthesis and were stopped in detailed routing, not finished |
 | cordic_rot | dln_cordic_rot (WIDTH=32, ITER=27, PREROT=1) | 29,990 | stopped in detailed routing with 7,464 violations after its second pass, to free memory, not finished |
