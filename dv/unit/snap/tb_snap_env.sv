@@ -193,8 +193,8 @@ module tb_snap_env
   int unsigned change_drops;
   int unsigned foreign_hits;
   int unsigned change_restarts;
-  int unsigned keep_restarts;
-  int unsigned zero_restarts;
+  int unsigned keep_restarts[N_USER];
+  int unsigned zero_restarts[N_USER];
   int unsigned partial_switches;
   int unsigned stale_issues;
   int unsigned stale_shift_issues;
@@ -425,9 +425,9 @@ module tb_snap_env
           served[done_event.kind] = 1'b1;
         end
         if (keep_expect[beam]) begin
-          keep_restarts++;
+          keep_restarts[beam]++;
         end else begin
-          zero_restarts++;
+          zero_restarts[beam]++;
         end
 
         // The restart takes AUX_SEL and INPUT_SHIFT as they are in the cycle of its pulse
@@ -796,7 +796,7 @@ module tb_snap_env
           first = t + ISSUE_LAG;
           first += (longint'(u * N_SUB) - first % ROUND + ROUND) % ROUND;
           sel_write_at[u] = first - 1 + sel_offset[u] - 2;
-          sel_offset[u] = 0;
+          sel_offset[u]   = 0;
         end
       end
     end
@@ -1327,6 +1327,13 @@ module tb_snap_env
     run_rounds(4);
     fire_at = '1;
     run_rounds(4);
+
+    // Restart every beam from three more calibration or mask commits onto the selection in use,
+    // so that every beam has keeping restarts to spare whatever the random phases draw
+    for (int i = 0; i < 3; i++) begin
+      change_ahead(3, restart_at);
+      run_rounds(4);
+    end
     config_period = 2000;
     report("settings at restarts");
 
@@ -1403,7 +1410,8 @@ module tb_snap_env
     allow_empty_select = 1'b0;
     report("fill frames");
 
-    $display("[%s] second switch in the last cycle before the restart frame, and in its first", NAME);
+    $display("[%s] second switch in the last cycle before the restart frame, and in its first",
+             NAME);
     for (int i = 0; i < 4; i++) begin
       logic [TIME_W-1:0] first_at;
       int unsigned extends_before;
@@ -1490,12 +1498,18 @@ module tb_snap_env
         NAME, changes, change_extends, change_restarts, change_drops);
     $display(
         "[%s] %0d settling frames, %0d settling skips, %0d foreign-generation tag hits, %0d keeping and %0d zeroing restarts, %0d partial switches",
-        NAME, settle_frames, settle_skips, foreign_hits, keep_restarts, zero_restarts,
+        NAME, settle_frames, settle_skips, foreign_hits, keep_restarts.sum(), zero_restarts.sum(),
         partial_switches);
     if (change_restarts < 20 || change_extends < 6 || change_drops < 4 || foreign_hits < 6 ||
-        settle_skips == 0 || keep_restarts < 4 * N_USER || zero_restarts < 4 * N_USER ||
-        partial_switches == 0) begin
+        settle_skips == 0 || partial_switches == 0) begin
       fail("a calibration, mask or change mask case was never exercised");
+    end
+    for (int u = 0; u < N_USER; u++) begin
+      $display("[%s] beam %0d: %0d keeping and %0d zeroing restarts", NAME, u, keep_restarts[u],
+               zero_restarts[u]);
+      if (keep_restarts[u] < 4 || zero_restarts[u] < 4) begin
+        fail($sformatf("beam %0d had too few keeping or zeroing restarts", u));
+      end
     end
     $display(
         "[%s] %0d issues under a selection and %0d under a shift written since the restart, %0d writes at a restart pulse, %0d runs ended by a fill frame, %0d merged and %0d split switches at the restart frame",
