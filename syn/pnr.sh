@@ -36,6 +36,19 @@ depths=$(awk '
   }' <<< "$list")
 depth_of() { awk -v name="$1" '$1 == name {print $2}' <<< "$depths"; }
 
+# Find the modules of more than one placed block. Each such block is placed under a
+# macro named after its line, because the abstracts and the layout merge match
+# macros by name only.
+shared=$(awk '
+  {
+    module[$1] = $2
+    for (i = 3; i <= NF; i++) if ($i ~ /^block:/) placed[substr($i, 7)] = 1
+  }
+  END {
+    for (name in placed) count[module[name]]++
+    for (top in count) if (count[top] > 1) print top
+  }' <<< "$list")
+
 # Pick the blocks
 blocks=$(awk -v only="${PNR_BLOCKS:-}" 'only == "" || index(" " only " ", " " $1 " ")' <<< "$list")
 [ -n "$blocks" ] || { echo "pnr: no block matches '${PNR_BLOCKS:-}'"; exit 1; }
@@ -60,28 +73,41 @@ while read -r name top rest; do
 
   # Find the blocks placed here as macros and their abstracts
   blackboxes=()
+  block_macros=()
+  block_names=()
+  renamed=()
   abstracts=()
   macro_pins=()
   declare -A expected=()
   missing=""
-  clash=""
   for child in "${children[@]}"; do
     read -r _ child_top child_rest <<< "$(awk -v name="$child" '$1 == name' <<< "$list")"
     [ -n "${child_top:-}" ] || { echo "pnr: $name places an unknown block '$child'"; exit 1; }
-    [ -z "${expected[$child_top]+set}" ] || clash+=" $child_top"
-    expected[$child_top]=$(printf '%s\n' $child_rest | awk '/=/ && !/^flow:/')
-    blackboxes+=("$child_top")
-    abstracts+=("$out/$child/results/asap7/$child/base/$child_top")
-    macro_pins+=("$child_top" "M$((6 + $(depth_of "$child")))")
-    [ -f "$out/$child/results/asap7/$child/base/$child_top.lef" ] || missing+=" $child"
+    child_results=$out/$child/results/asap7/$child/base
+    macro=$child_top
+    abstract=$child_results/$child_top
+    pairs=$(printf '%s\n' $child_rest | awk '/=/ && !/^flow:/')
+    if grep -qx "$child_top" <<< "$shared"; then
+      macro=${child_top}_$child
+      abstract=$dir/blocks/$macro/$macro
+      block_names+=("$child_top:$macro:$(paste -sd, <<< "$pairs")")
+      renamed+=("$child_results/$child_top" "$abstract")
+    fi
+    [[ " ${blackboxes[*]} " == *" $child_top "* ]] || blackboxes+=("$child_top")
+    expected[$macro]=$pairs
+    block_macros+=("$macro")
+    abstracts+=("$abstract")
+    macro_pins+=("$macro" "M$((6 + $(depth_of "$child")))")
+    [ -f "$child_results/$child_top.lef" ] || missing+=" $child"
   done
   [ -z "$missing" ] || abstracts=()
   as_macro=$(awk -v field="block:$name" '{for (i = 3; i <= NF; i++) if ($i == field) print $1}' \
     <<< "$list")
 
-  # Start a block afresh when its line or its place in the hierarchy has changed,
-  # because the flow only follows files
+  # Start a block afresh when its line, its place in the hierarchy or the lines of
+  # its renamed blocks have changed, because the flow only follows files
   line=$(echo $name $top $rest, levels below $(depth_of "$name"), placed by ${as_macro:-none})
+  [ ${#block_names[@]} -eq 0 ] || line+=", renamed ${block_names[*]}"
   if [ -f "$dir/block.line" ] && [ "$(cat "$dir/block.line")" != "$line" ]; then
     echo "pnr: $name has changed since its last run, starting it again"
     rm -rf "$dir"
@@ -106,7 +132,7 @@ while read -r name top rest; do
     continue
   fi
   placed="macros ${macros[*]:-none}"
-  [ ${#blackboxes[@]} -eq 0 ] || placed+=", blocks ${blackboxes[*]}"
+  [ ${#block_macros[@]} -eq 0 ] || placed+=", blocks ${block_macros[*]}"
   echo "pnr: $name ($top ${params[*]:-}, $placed) started at $(date +%H:%M), $cores cores," \
     "target $target"
   start=$SECONDS
@@ -114,6 +140,7 @@ while read -r name top rest; do
   flow() {
     env PNR_BLOCK="$name" PNR_TOP="$top" PNR_PARAMS="${params[*]:-}" PNR_SOURCES="$sources" \
       PNR_MACROS="${macros[*]:-}" PNR_BLACKBOXES="${blackboxes[*]:-}" \
+      PNR_BLOCK_MACROS="${block_macros[*]:-}" PNR_BLOCK_NAMES="${block_names[*]:-}" \
       PNR_ABSTRACTS="${abstracts[*]:-}" PNR_MACRO_PINS="${macro_pins[*]:-}" \
       PNR_PDN_TOP="M$((6 + $(depth_of "$name")))" PNR_AS_MACRO="$as_macro" \
       WORK_HOME="$dir" NUM_CORES="$cores" \
@@ -135,7 +162,7 @@ while read -r name top rest; do
     failed=$((failed + 1))
     continue
   fi
-  macro_cells=$(awk -v names="${macros[*]:-} ${blackboxes[*]:-}" '
+  macro_cells=$(awk -v names="${macros[*]:-} ${block_macros[*]:-}" '
     BEGIN { split(names, list, " "); for (i in list) macro[list[i]] = 1 }
     $1 ~ /^[0-9]+$/ && ($NF in macro) { sum += $1 }
     END { print sum + 0 }' "$reports/synth_stat.txt")
@@ -149,10 +176,10 @@ while read -r name top rest; do
 
   # Check that each block macro stands for one block of the list, laid out with the
   # parameters of every instance. Synthesis also lists local parameters, which the list omits.
-  mismatch=$clash
-  [ ${#blackboxes[@]} -eq 0 ] || [ -f "$reports/synth_blocks.txt" ] || mismatch+=" ${blackboxes[*]}"
-  for module in "${blackboxes[@]}"; do
-    found=$(awk -v module="$module" -v quote="'" '
+  mismatch=""
+  [ ${#block_macros[@]} -eq 0 ] || [ -f "$reports/synth_blocks.txt" ] || mismatch+=" ${block_macros[*]}"
+  for macro in "${block_macros[@]}"; do
+    found=$(awk -v module="$macro" -v quote="'" '
       $1 == "cell" { take = ($2 == "\\" module); if (take) set = ""; next }
       take && $1 == "parameter" {
         value = $NF
@@ -164,9 +191,9 @@ while read -r name top rest; do
       }
       take && $1 == "end" { print set; take = 0 }
     ' "$reports/synth_blocks.txt" 2> /dev/null | sort -u || true)
-    [ "$(wc -l <<< "$found")" -eq 1 ] || mismatch+=" $module"
-    for pair in ${expected[$module]}; do
-      grep -qw -- "$pair" <<< "$found" || mismatch+=" $module"
+    [ "$(wc -l <<< "$found")" -eq 1 ] || mismatch+=" $macro"
+    for pair in ${expected[$macro]}; do
+      grep -qw -- "$pair" <<< "$found" || mismatch+=" $macro"
     done
   done
   if [ -n "$mismatch" ]; then
@@ -182,6 +209,31 @@ while read -r name top rest; do
     failed=$((failed + 1))
     continue
   fi
+
+  # Copy the abstracts of shared modules under their macro names, with the time
+  # stamps of the originals, which decide below when the floorplan is redone
+  for ((i = 0; i < ${#renamed[@]}; i += 2)); do
+    from=${renamed[i]}
+    to=${renamed[i + 1]}
+    mkdir -p "$(dirname "$to")"
+    for suffix in .lef _WC.lib _BC.lib; do
+      if [ "$from$suffix" -nt "$to$suffix" ]; then
+        sed "s/\b$(basename "$from")\b/$(basename "$to")/g" "$from$suffix" > "$to$suffix"
+        touch -r "$from$suffix" "$to$suffix"
+      fi
+    done
+    gds=$(dirname "$from")/6_final.gds
+    if [ "$gds" -nt "$(dirname "$to")/6_final.gds" ]; then
+      if ! klayout -zz -rd source="$gds" -rd target="$(dirname "$to")/6_final.gds" \
+        -rd old="$(basename "$from")" -rd new="$(basename "$to")" \
+        -r "$repo/syn/pnr/rename_gds.py" > "$dir/rename_gds.log" 2>&1; then
+        echo "pnr: $name FAILED renaming the layout of $(basename "$to") (see $dir/rename_gds.log)"
+        failed=$((failed + 1))
+        continue 2
+      fi
+      touch -r "$gds" "$(dirname "$to")/6_final.gds"
+    fi
+  done
 
   # Take new abstracts into the floorplan, which the flow does not track
   for abstract in "${abstracts[@]}"; do

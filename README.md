@@ -283,13 +283,19 @@ it places as hard macros. A `block:` field in the list names the line of such a
 sub-block, which must come earlier in the list. After laying out the sub-block, `make pnr`
 writes its abstract (a LEF view and a Liberty model for each corner) from the last stage
 it ran, and the unit above reads it. Synthesis keeps the sub-block's module as a black
-box, and the 40,000-cell limit counts the unit's own cells. The flow takes one macro per
-module name, so every instance of the module must have the parameters of that one line,
-and `make pnr` fails the unit where they differ. A sub-block routes its signals on M2 to
-M6, and the unit above it runs power straps on M7 across it, one layer higher for each
-further level of blocks (`syn/pnr/pdn.tcl`). A block whose line has changed since its
-last run is started again from synthesis, because the flow does not notice a changed
-parameter or flow variable.
+box, and the 40,000-cell limit counts the unit's own cells. Every instance of the module
+must have the parameters of the sub-block's line, and `make pnr` fails the unit where they
+differ. The flow matches macros by name only, so a sub-block whose module is also placed
+through another line of the list gets a macro of its own, named `<module>_<block>` (for
+example `dln_cordic_vec_cordic_vec_real`). `make pnr` copies that sub-block's LEF view,
+Liberty models and final GDS under the new name into the unit's `blocks/` folder, and
+synthesis of the unit gives each instance the name of the sub-block whose line lists the
+same parameters. An instance that matches no such line, or more than one, fails the unit.
+A sub-block routes its signals on M2 to M6, and the unit above it runs power straps on M7
+across it, one layer higher for each further level of blocks (`syn/pnr/pdn.tcl`). A block
+whose line, or the line of a sub-block placed under a macro of its own name, has changed
+since its last run is started again from synthesis, because the flow does not notice a
+changed parameter or flow variable.
 
 Every port is timed against a virtual clock that stands for a neighbouring block's flops,
 with input delays of 434 ps (maximum) and 108.5 ps (minimum) and output delays of 434 ps
@@ -336,19 +342,26 @@ work on the 23 GB machine.
 | sfb_ifft | dln_ifft32 | 25,100 | not run |
 | comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | not run |
 | power | dln_power (N_USER=2) | 35,626 | not run |
-| cordic_vec | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=1) | not synthesized in the flow | not run |
+| cordic_vec | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=1) | 23,128 | floorplanned only |
+| cordic_vec_real | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=0) | 22,545 | floorplanned only |
+| cordic_rot_real | dln_cordic_rot (WIDTH=32, ITER=27, PREROT=0) | 28,228 | not run |
 | qrd_bsub | dln_qrd_bsub (N_USER=2, N_AUX=4) | 54,492 | over 40,000 cells, not run |
+| qrd_bsub_reduced | dln_qrd_bsub (N_USER=2, N_AUX=2) | 36,660 | not run |
 | cmac_sum | dln_cmac_sum (N_TERM=8, CONJ=0) | 60,417 | over 40,000 cells, not run |
+| cmac_sum_reduced | dln_cmac_sum (N_TERM=5, CONJ=0) | 38,571 | not run |
 | ingress_elem | dln_ingress_lane (FIFO_DEPTH=32, MARK_PHASE_W=15) | 6,582 | placed, not routed |
 | ingress_cal | dln_ingress_cal | 8,062 | placed, not routed |
 | ingress | dln_ingress (N_ELEM=8) around 8 ingress_elem and 8 ingress_cal | 2,515 | placed around the abstracts of the placed sub-blocks, not routed, with -537 ps of setup slack after placement on the lane flush, which runs unregistered from one lane's overrun output through `dln_ingress` into every lane |
 | canc_cmac | dln_cmac_sum (N_TERM=4, CONJ=1) | 30,465 | not run |
+| canc_cmac_reduced | dln_cmac_sum (N_TERM=2, CONJ=1) | 15,202 | not run |
 | canc | dln_canc (N_USER=2, N_AUX=4) around 4 canc_cmac | 99,916 | over 40,000 cells, because its four weight RAMs of 4,096 bits are flip-flops, not run |
+| canc_reduced | dln_canc (N_USER=1, N_AUX=2) around 2 canc_cmac_reduced | 27,195 | waits for canc_cmac_reduced |
 | afb | dln_afb (N_ELEM=8) around 16 afb_half and 8 afb_fft, with 96 RAM macros | 13,747 | waits for afb_half and afb_fft |
-| comb | dln_comb (N_ELEM=8, N_USER=2, N_AUX=4) around 12 cmac_sum | 9,646 | waits for cmac_sum |
-| sfb | dln_sfb (N_USER=2) around 2 each of sfb_ifft, sfb_weight_lo, sfb_weight_hi, sfb_ola_sum and sfb_skid | 2,429 | refused, because both weighting blocks are one module |
-| qrd_bcell | dln_qrd_bcell around 2 cordic_vec | 5,104 | refused, because its two CORDICs differ in PREROT |
-| qrd_icell | dln_qrd_icell around 3 cordic_rot | 14,584 | refused, because its three CORDICs differ in PREROT |
+| comb | dln_comb (N_ELEM=8, N_USER=2, N_AUX=4) around 12 cmac_sum | 9,646 | waits for cmac_sum, which is over 40,000 cells |
+| comb_reduced | dln_comb (N_ELEM=5, N_USER=2, N_AUX=4) around 12 cmac_sum_reduced | 7,918 | waits for cmac_sum_reduced |
+| sfb | dln_sfb (N_USER=2) around 2 each of sfb_ifft, sfb_weight_lo, sfb_weight_hi, sfb_ola_sum and sfb_skid | 2,429 | waits for sfb_ifft, and for sfb_weight_lo, sfb_ola_sum and sfb_skid to run again up to M6 |
+| qrd_bcell | dln_qrd_bcell around cordic_vec and cordic_vec_real | 5,104 | floorplanned around floorplan abstracts of its CORDICs, not placed |
+| qrd_icell | dln_qrd_icell around cordic_rot and 2 cordic_rot_real | 14,584 | waits for cordic_rot and cordic_rot_real |
 | qrd | dln_qrd (N_USER=2, N_AUX=4) around qrd_bcell, 4 qrd_icell and qrd_bsub, with 20 RAM macros | 8,191 | waits for qrd_bcell, qrd_icell and qrd_bsub |
 | top | dln_top (N_ELEM=8, N_USER=2, N_AUX=4) around every unit | 17 | waits for the units |
 
@@ -370,11 +383,29 @@ these units holds its own logic and the glue of the modules between it and its
 sub-blocks (`dln_afb_branch` in the analysis bank, the channel and overlap-add wiring in
 the synthesis bank, the cell array in the solver), and the top level holds the reset
 synchronizer. The solver's boundary and internal cells each place CORDICs of one module
-with two values of PREROT, and the synthesis bank places its two weighting blocks, which
-are one module, so the flow cannot tell their macros apart. These units can be laid out
-once each variant is a module of its own. The canceller, the beamformer at full size
-(through `cmac_sum`) and the solver's back-substitution are over 40,000 cells, so the top
-level cannot be laid out yet either.
+with two values of PREROT, and the synthesis bank places two weighting blocks of one
+module, so these sub-blocks are placed under macros of their own names.
+
+The canceller, the beam sum and the back-substitution are over 40,000 cells at the small
+build's size, so each is laid out at a reduced size under the limit, from a line of its
+own next to the full-size line. The table gives the cells of the sizes that were
+synthesized.
+
+| Unit | Small build | Cells | Reduced size | Cells |
+| --- | --- | --- | --- | --- |
+| `dln_cmac_sum` (beam sum) | N_TERM=8 | 60,417 | N_TERM=5 (N_TERM=6 has 45,614) | 38,571 |
+| `dln_qrd_bsub` | N_USER=2, N_AUX=4 | 54,492 | N_USER=2, N_AUX=2 | 36,660 |
+| `dln_canc` | N_USER=2, N_AUX=4 | 99,916 | N_USER=1, N_AUX=2 | 27,195 |
+
+The beamformer is laid out at five elements (`comb_reduced`) around twelve reduced beam
+sums. `dln_qrd` accepts only power-of-two N_AUX from 2, so 2 is the smallest legal
+back-substitution. The canceller's size is set by its four weight RAMs of flip-flops, and
+it stays over the limit with two user beams and two auxiliary beams (52,477 cells) and
+with one user beam and four auxiliary beams (51,262 cells), so every size under the limit
+lies outside the solver's range of 2 to 4 user beams and at least two auxiliary beams. One
+user beam with two auxiliary beams (27,195 cells) and two user beams with one auxiliary
+beam (28,584 cells) were synthesized, and the line takes the first, because with one
+auxiliary beam the sum has no adder tree. The top level cannot be laid out until the full-size units are.
 
 ## Known issues
 
@@ -410,10 +441,9 @@ level cannot be laid out yet either.
 - Layout (`make pnr`, see Layout) is complete for eight of the small build's blocks, which
   meet every check at both corners. The weight bank failed detailed placement at 40%
   utilization, afb_half and cordic_rot were stopped in detailed routing in earlier runs,
-  and the other blocks have not been run. Four units cannot be laid out yet: the
-  canceller, the beam sum and the back-substitution are over 40,000 cells, and the
-  solver's cells and the synthesis bank place one module with two parameter sets, which
-  the flow cannot tell apart as macros. `make pnr` therefore fails.
+  and the other blocks have not been run. The canceller, the beam sum and the
+  back-substitution are over 40,000 cells at the small build's size and have lines at
+  reduced sizes, which have been synthesized but not laid out. `make pnr` therefore fails.
 - The ingress laid out around its lane blocks misses setup by 537 ps after placement,
   because the lane flush runs unregistered from one lane's overrun output through
   `dln_ingress` into every lane, which the blocks' port budgets do not allow for. The
