@@ -42,7 +42,8 @@ of them run in ``make test``.
      - high
      - A burst is checked at write-address acceptance and holds its target open until its
        response, and a commit naming an open target is refused with ``AXI_OPEN``.
-     - ``unit-wbank``, ``ctl_axi_open``
+     - ``unit-wbank``, ``ctl_axi_open``, ``ctl_race`` (commit and write address in one
+       cycle)
    * - DR-4
      - A commit accepted during realignment is judged against the old counter, and an
        old-timeline frame still in flight can apply a new commit early.
@@ -50,14 +51,15 @@ of them run in ``make test``.
      - Commits are refused from the sync pulse to the release, pending entries not yet at
        ``T`` are cancelled at the pulse, and frames and entries carry a generation.
      - ``unit-comb`` (old generation with a matching tag), ``unit-wbank``,
-       ``ctl_resync``
+       ``ctl_resync``, ``ctl_race`` (commit and sync pulse in one cycle)
    * - DR-5
      - A cancel of one target splits a multi-target commit, or wins for one target after
        ``T`` and loses for another.
      - medium
      - A cancel that names any target of an entry cancels the whole entry, and loses for
        the whole entry once ``T`` is reached.
-     - ``unit-wbank``, ``ctl_cancel``
+     - ``unit-wbank``, ``ctl_cancel``, ``ctl_race`` (cancels one sample before ``T`` and
+       at ``T``)
    * - DR-6
      - Tagging an output block with the epoch of its newest frame names the new epoch on
        blocks made mostly from the old one.
@@ -107,7 +109,8 @@ of them run in ``make test``.
      - high
      - From its marked beat on, a lane writes one entry per cycle, with a flagged zero for
        a missing beat, and a FIFO that fills before release restarts alignment.
-     - ``unit-ingress``, ``dp_skew`` (gap before release)
+     - ``unit-ingress``, ``dp_skew`` (gap before release), ``dp_align`` (a FIFO that fills
+       before release)
    * - R2-3
      - A refused mask commit rewrites the mask shadow that the pending mask commit will
        load at its ``T``.
@@ -185,7 +188,8 @@ found by reading the RTL and the results of the first release, and led to those 
      - medium
      - Every beat is written through the macros' per-bit write mask, and beats are never
        paired.
-     - ``unit-wbank`` (single beats, bursts inside rows), ``make ram-check``
+     - ``unit-wbank`` (single beats, bursts inside rows), ``make ram-check``,
+       ``ctl_axi_cross``
    * - LC-5
      - With a mark period of 32 and a skew of 20, a sync pulse between two lanes' copies of
        one mark releases the lanes one period apart, and every later mark lands on its
@@ -193,7 +197,7 @@ found by reading the RTL and the results of the first release, and led to those 
      - medium
      - ``LANE_MARK_PERIOD`` acts as at least 64, more than the FIFO depth plus the largest
        skew, so the late lane's FIFO fills and alignment restarts.
-     - ``unit-ingress`` (pulse between two copies of a mark)
+     - ``unit-ingress`` (pulse between two copies of a mark), ``dp_align``
    * - LC-6
      - ``AUX_SEL`` or ``INPUT_SHIFT`` written without ``RESET`` on a converged beam. The
        canceller masked its sum with the new ``AUX_SEL`` from the next frame, so a narrower

@@ -75,6 +75,12 @@ Top-level tests
    * - ``dp_stall``
      - both
      - Random modem stalls, every valid sample delivered or its block counted
+   * - ``dp_skid``
+     - both
+     - Modem stalls of 48 cycles in all (one stall, or two of 24) and of 49 (one stall, or 48
+       and then one more): no block lost and the latency up by 48, or one block lost and
+       counted and the latency up by the stall less 16, every delivered block against the
+       model
    * - ``dp_gaps``
      - both
      - Gaps and link drops after release, zero fill, counters, no slip
@@ -107,6 +113,14 @@ Top-level tests
    * - ``dp_calmask``
      - both
      - Calibration and mask commits on the exact sample
+   * - ``dp_align``
+     - both
+     - A sync pulse between two lanes' copies of one marked beat and a marked beat lost on
+       one lane at a re-sync: ``OVERRUNS`` on the lane that fills its FIFO alone,
+       ``ALIGN_FAIL`` after its 32nd entry, release on the next marks, ``STATUS`` and
+       ``TIME`` while aligning. Two lanes disabled at a re-sync, one of them silent: release
+       without them, zeros on their beams, nothing counted, ``LANE_EN`` written after the
+       pulse ignored. One latency over the four timelines and every block against the model
    * - ``dp_soak``
      - both
      - Shadow loads and commits every 50 us with every beam running (the auxiliary set in
@@ -135,6 +149,12 @@ Top-level tests
    * - ``ctl_axi_open``
      - both
      - Commits against an open burst
+   * - ``ctl_axi_cross``
+     - both
+     - Bursts across 4 KiB boundaries (SLVERR between present regions, DECERR otherwise), a
+       slow crossing burst holding only the region its address starts in, single beats
+       inside every table row and past the small build's last element, and every refused
+       burst leaving the shadow tables and the calibration bank unchanged
    * - ``ctl_commit_refuse``
      - both
      - Every refusal code from a state the refused request would have changed
@@ -157,6 +177,15 @@ Top-level tests
    * - ``ctl_resync_fast``
      - both
      - The same with a release that overtakes the entry's frame
+   * - ``ctl_race``
+     - both
+     - Requests that meet, each one cycle apart and in one cycle: a write address and a
+       ``COMMIT`` completion, a write address and a ``CANCEL`` completion, a sync pulse and a
+       ``COMMIT`` completion, cancels that complete one sample before ``T`` and at ``T``, and
+       entries of a beam and of the auxiliary set that switch on one frame, committed in
+       either order, with the beam's own epoch on its blocks. Codes, ``BRESP``, ``PENDING``,
+       interrupt bits, outputs and epochs against the model, and no block lost with the modem
+       ready
    * - ``ctl_reset_commit``
      - both
      - ``COMMIT`` and ``CANCEL`` writes set up during reset and at directed and seeded points

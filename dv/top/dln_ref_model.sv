@@ -398,11 +398,20 @@ package dln_ref_pkg;
         end
         if (entry.targets[b] || epoch_all) begin
           dln_epoch_era_t epoch_era;
+          bit same_frame = epoch_eras[b][$].gen == entry.gen &&
+              epoch_eras[b][$].time_at == entry.time_at;
+          bit own_switched = weight_eras[b][$].gen == entry.gen &&
+              weight_eras[b][$].time_at == entry.time_at;
+
+          // Where the beam's own commit and the auxiliary set switch on one frame, the beam's
+          // own commit gives the epoch, whichever entry applies first
+          if (!entry.targets[b] && own_switched) continue;
           user_epoch[b] = entry.epoch;
           epoch_era.gen = entry.gen;
           epoch_era.time_at = entry.time_at;
           epoch_era.epoch = entry.epoch;
-          epoch_eras[b].push_back(epoch_era);
+          if (same_frame) epoch_eras[b][$] = epoch_era;
+          else epoch_eras[b].push_back(epoch_era);
         end
       end
     endfunction
@@ -425,7 +434,10 @@ package dln_ref_pkg;
       longint last_byte = longint'(addr) + longint'(beats) * (longint'(1) << size) - 1;
       bit [31:0] last = (last_byte < 32'h20000) ? axi_target(17'(last_byte)) : 0;
       advance(cycle);
-      if (first == 0 || last == 0 || (addr >> 12) != (last_byte >> 12)) return AXI_RESP_DECERR;
+
+      // A burst spans at most two regions, so its end bytes decide whether every byte is present
+      if (first == 0 || last == 0) return AXI_RESP_DECERR;
+      if ((addr >> 12) != (last_byte >> 12)) return AXI_RESP_SLVERR;
       if (burst != AXI_BURST_INCR || size != 3'd4 || addr[3:0] != 0) return AXI_RESP_SLVERR;
       if ((first & pending_targets()) != 0) return AXI_RESP_SLVERR;
       if (!strobes_full) return AXI_RESP_SLVERR;
@@ -504,8 +516,10 @@ package dln_ref_pkg;
         fill_frames = -1;
         return;
       end
-      fill_frames = ((timeline.sync_time + timeline.next_release_cycle - 1 - timeline.release_cycle) >> 4) -
-          ((timeline.end_time) >> 4);
+      // Count only the fill frames whose last slot precedes the release, because a frame cut
+      // short at the release belongs to another generation
+      fill_frames = ((timeline.sync_time + timeline.next_release_cycle - timeline.release_cycle) >> 4) -
+          ((timeline.end_time) >> 4) - 1;
     endfunction
 
     function dln_block_class_e block_class(int index, longint tag);

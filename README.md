@@ -416,8 +416,9 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
 - The 3 dB SINR target is met with users at about 11 dB in-band SNR. With a user at about
   27 dB the block, like a float RLS, ends about 15 dB below the optimum after 256 updates.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
-  but cannot drain the backlog while the stream runs; stalls totalling more than 48 cycles
-  lose a block (counted and flagged).
+  but cannot drain the backlog while the stream runs. Stalls totalling 34 cycles or more
+  already lose a block (counted and flagged), wherever the stall starts in the block, against
+  the 48 cycles that the interface specification allows, so `dp_skid` fails in both builds.
 - An element masked with the auxiliary (blocking) weights left unchanged ends 3.3 to 4.1 dB
   (large build, in band) and 4.8 to 5.0 dB (small build, in band) below the optimum for
   the masked array at the last post within 256 updates, because the auxiliary beams no
