@@ -138,7 +138,8 @@ Later changes
 Four later changes to the plan were reviewed in the same way: lane slip detection after
 release, weight tables in register-file macros, a solver restart on mask and
 calibration commits, and adaptation settings that take effect at a beam's restart. The
-cases LC-1 to LC-6 come from that review. The cases marked F were
+cases LC-1 to LC-6 come from that review, and LC-7 from a later top-level test of the
+stated modem stall. The cases marked F were
 found by reading the RTL and the results of the first release, and led to those changes.
 
 .. list-table::
@@ -211,6 +212,15 @@ found by reading the RTL and the results of the first release, and led to those 
        with no mask, because they are zero outside the selection they were solved for.
      - ``unit-snap`` (settings at restarts), ``unit-canc`` (selection taken at each kind of
        restart), ``make formal`` (snap), ``adp_auxsel_hold``, ``adp_sel_latch``
+   * - LC-7
+     - A modem that stalls for 34 to 48 cycles loses a block, although the specification
+       allows 48. The skid buffer decided a block 14 cycles before its first beat was
+       written and counted the previous block's beats, which were still to be written and
+       read, as taken.
+     - medium
+     - The channel carries each decision to the cycle of the block's first write, and the
+       skid buffer admits when at most 48 beats are left unread after that cycle's read.
+     - ``unit-sfb``, ``unit-sfb_small``, ``make formal`` (skid), ``dp_skid``
    * - F-1
      - The beam weight tables were 192 RAMs of exactly 4,096 bits, the size up to which
        the RAM wrapper keeps an array as flops, so the large build carried 786 kbit of

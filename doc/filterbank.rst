@@ -292,28 +292,45 @@ Block delivery
 The bank keeps a history of 31 frames (valid, generation, complete) that is shared by all
 beams, and each channel keeps the epochs of the last 16 frames. A frame enters the history
 when it ends, which is at slot 15, or at a slot 0 that arrives before slot 15. In the next
-cycle the bank decides the block of the frame 15 entries back, with the 15 frames on either
-side, as the Block delivery rules of the interface specification state. Frames are compared
-in arrival order. Two more rules complete them:
+cycle the bank classifies the block of the frame 15 entries back, with the 15 frames on
+either side, as the Block delivery rules of the interface specification state. The block
+starts a timeline, ends one, or can be delivered. Frames are compared in arrival order, and
+a frame is complete only if all 16 of its slots arrived after reset. An incomplete frame
+counts as a frame of another generation. The frame that the ingress cuts short at a release
+is therefore never part of a delivered block, and after a reset the first 15 complete
+frames only start a timeline.
 
-* A frame is complete only if all 16 of its slots arrived after reset. An incomplete frame
-  counts as a frame of another generation. The frame that the ingress cuts short at a
-  release is therefore never part of a delivered block, and after a reset the first 15
-  complete frames only start a timeline.
-* A block goes into the skid buffer only if, at its decision, the admitted blocks that
-  have not been read out hold at most 48 beats, counting beats not yet written.
+Each channel takes the block's time, epoch and ``TRANS`` at the classification and carries
+them, with the class, for 14 cycles. The block is then decided in the cycle in which the
+overlap-add writes its first sample into the skid buffer, 30 cycles after slot 0 of its
+newest frame reached the bank. In that cycle the channel admits or drops the block and
+updates the pending ``DISC`` flag, and a dropped block gives one pulse on the beam's drop
+output one cycle later. A block that ends a timeline is always dropped. A block that can be
+delivered is admitted only if, after the read of the same cycle, the skid buffer holds at
+most 48 unread beats, so that its 16 beats fit in 64. The admitted block's time, epoch,
+``TRANS`` and ``DISC`` are stored with it, so the 16 beats of a block carry the same
+sideband and ``TIME`` counts up by one per beat.
 
-A dropped block gives one pulse on the beam's drop output, one cycle after the decision. The
-admitted block's time, epoch, ``TRANS`` and ``DISC`` are stored with it, so the 16 beats of
-a block carry the same sideband and ``TIME`` counts up by one per beat.
+With the modem ready, every beat is read in the cycle after it is written, so the buffer is
+empty after the read in the cycle a block is decided. Each stall cycle leaves one more
+beat unread. A block is therefore dropped only when the stalls since the last drop or pause
+add up to more than 48 cycles, whatever the phase of the stall in the block. A dropped block
+writes nothing, so the backlog and the latency then fall by 16.
+
+Classifications can come less than 14 cycles apart when a frame is cut short, so the channel
+carries every one of them in order. Only a block with a complete newest frame can be
+delivered, so two such blocks are classified at least 16 cycles apart, and each channel
+holds the sideband of one of them at a time.
 
 Skid buffer
 ~~~~~~~~~~~
 
 The skid buffer of each beam is a 64-beat 1R1W RAM with four block descriptors. Samples of
-an admitted block are written as the overlap-add produces them, and the output register
-loads the next written beat whenever it is empty or taken. ``tvalid`` is low in reset, and
-a presented beat holds its data, ``tlast`` and ``tuser`` until ``tready``.
+an admitted block are written as the overlap-add produces them, the first in the cycle of
+the admission, and the output register loads the next written beat whenever it is empty or
+taken. ``tvalid`` is low in reset, and a presented beat holds its data, ``tlast`` and
+``tuser`` until ``tready``. Because the room for a block counts the read of the same cycle,
+``tready`` reaches the admission through the read enable and one AND-OR gate.
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
@@ -335,8 +352,8 @@ build's 2 beams, wideband noise on one and the tones on the other.
      - Small build
      - Bound
    * - Error below the signal, wideband noise (-12 dBFS per part), to the float model
-     - 80.8 dB
-     - 80.8 dB
+     - 80.7 dB
+     - 80.7 dB
      - at least 60 dB
    * - Error below the signal, wideband noise, to the element input
      - 75.1 dB
@@ -357,7 +374,8 @@ build's 2 beams, wideband noise on one and the tones on the other.
 
 The testbench also checks every delivered block's time, ``EPOCH``, ``TRANS`` and ``DISC``
 against the rules above, and a bound checker asserts the stream master rules, the skid
-buffer levels and one drop pulse per dropped block.
+buffer levels, one drop pulse per dropped block and at most one delivered block in flight
+between its classification and its decision.
 
 Because the wideband stimulus of that test stays far below full scale, the inverse FFT also
 has a testbench of its own (``make unit-ifft32``). It drives ``dln_ifft32`` with 85

@@ -671,8 +671,8 @@ if frame ``F`` is valid.
 
 Frames are taken in arrival order. A frame cut short at a release counts as a frame of
 another generation, and after a reset the first 15 complete frames only start a timeline.
-A block is admitted to the skid buffer only if at most 48 beats are admitted and not yet
-read at its decision.
+A block is admitted to the skid buffer only if, in the cycle its first beat is written, at
+most 48 beats of earlier blocks are left unread after that cycle's read.
 
 The first delivered block of a timeline, and the first delivered block after a dropped
 one, has ``DISC`` set. A dropped block increments the beam's ``OUT_DROP`` counter and

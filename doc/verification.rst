@@ -446,10 +446,11 @@ covers every entry, and an entry lost, duplicated or reordered would shift the t
      - 2 s
    * - ``skid``
      - ``dln_sfb_skid`` (full size, 64 beats)
-     - At most 64 beats unread, ``room`` exactly when at most 48 are, a tracked beat leaves in
-       order with its data, a tracked block leaves as 16 beats with its own time tag, epoch,
-       transition and discontinuity flags and ``tlast`` on beat 15, a written beat waits at
-       most 64 cycles with ``tready`` high before it is taken
+     - At most 64 beats unread, ``room`` exactly when at most 48 are left after the read of
+       the same cycle, a tracked beat leaves in order with its data, a tracked block leaves as
+       16 beats with its own time tag, epoch, transition and discontinuity flags and ``tlast``
+       on beat 15, a written beat waits at most 64 cycles with ``tready`` high before it is
+       taken
      - 3
      - 48 s
    * - ``commit``
@@ -487,10 +488,10 @@ covers every entry, and an entry lost, duplicated or reordered would shift the t
 The times are from one run of the whole target (246 s with the cover tasks) on a shared,
 heavily loaded machine. The harnesses assume what the neighbours guarantee. The deskew FIFO
 is never written full without a pop nor popped empty. The skid buffer admits a block only with
-``room`` and is written only with reserved beats, at any rate. The commit controller sees a
-commit time that has been steady for two cycles (the register file's wait state), never a
-commit and a cancel together, a time base below 2^63, and targets that apply on the sample
-whose time and generation match, as the ingress does. The loader sees an AXI master that holds
+``room`` and is written only with reserved beats, at any rate from the cycle of the admission
+on. The commit controller sees a commit time that has been steady for two cycles (the
+register file's wait state), never a commit and a cancel together, a time base below 2^63,
+and targets that apply on the sample whose time and generation match, as the ingress does. The loader sees an AXI master that holds
 its address and beats until they are taken, and a commit controller that never accepts a
 target with an open write.
 

@@ -27,25 +27,30 @@ module dln_sfb_chan
     output dln_beam_user_t                   m_axis_tuser_o
 );
 
-  // A block is decided 16 cycles after its newest frame starts, and its first sample leaves the
-  // overlap-add FFT_LAT + OLA_LAT cycles after that frame starts
+  // The bank classifies a block 16 cycles after its newest frame starts, and the block's first
+  // sample leaves the overlap-add FFT_LAT + OLA_LAT cycles after that frame starts
   localparam int unsigned ADMIT_DLY = FFT_LAT + OLA_LAT - HOP;
 
-  dln_sfb_fft_t [   N_LANE-1:0] fft_data;
-  dln_sfb_pos_t                 fft_pos;
-  dln_cpx_t                     ola_data;
-  logic         [   SLOT_W-1:0] ola_slot;
-  logic         [  EPOCH_W-1:0] epoch_q     [TAP_GRP];
-  logic                         trans;
-  logic                         room;
-  logic                         admit;
-  logic                         drop;
-  dln_sfb_blk_t                 admit_blk;
-  logic                         disc_pend_q;
-  logic                         drop_q;
-  logic         [ADMIT_DLY-1:0] admit_dly_q;
-  logic                         write_q;
-  logic                         beat_valid;
+  dln_sfb_fft_t      [   N_LANE-1:0] fft_data;
+  dln_sfb_pos_t                      fft_pos;
+  dln_cpx_t                          ola_data;
+  logic              [   SLOT_W-1:0] ola_slot;
+  logic              [  EPOCH_W-1:0] epoch_q        [TAP_GRP];
+  logic                              trans;
+  dln_sfb_decision_t                 decision;
+  dln_sfb_decision_t [ADMIT_DLY-1:0] decision_dly_q;
+  dln_sfb_decision_t                 decision_out;
+  logic              [ TAG_HI_W-1:0] held_tag_hi_q;
+  logic              [  EPOCH_W-1:0] held_epoch_q;
+  logic                              held_trans_q;
+  logic                              room;
+  logic                              admit;
+  logic                              drop;
+  dln_sfb_blk_t                      admit_blk;
+  logic                              disc_pend_q;
+  logic                              drop_q;
+  logic                              write_q;
+  logic                              beat_valid;
 
   // Inverse FFT
   dln_ifft32 u_ifft (
@@ -89,25 +94,52 @@ module dln_sfb_chan
     end
   end
 
-  // Admit the block if the skid buffer has room for it, else drop it
-  assign admit = decide_i & deliver_i & room;
-  assign drop = decide_i & (ended_i | (deliver_i & ~room));
+  // Carry every decision to the cycle that writes its block's first sample
+  assign decision.start   = decide_i & start_i;
+  assign decision.ended   = decide_i & ended_i;
+  assign decision.deliver = decide_i & deliver_i;
 
-  assign admit_blk.tag_hi = tag_hi_i;
-  assign admit_blk.epoch = epoch_q[BLOCK_FRAME];
-  assign admit_blk.trans = trans;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_dly_q <= '0;
+    end else begin
+      decision_dly_q <= {decision_dly_q[ADMIT_DLY-2:0], decision};
+    end
+  end
+
+  assign decision_out = decision_dly_q[ADMIT_DLY-1];
+
+  // Hold the sideband of the block in flight. One register is enough because a block can be
+  // delivered only with a complete newest frame, so two such blocks are at least 16 cycles apart.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_tag_hi_q <= '0;
+      held_epoch_q  <= '0;
+      held_trans_q  <= 1'b0;
+    end else if (decision.deliver) begin
+      held_tag_hi_q <= tag_hi_i;
+      held_epoch_q  <= epoch_q[BLOCK_FRAME];
+      held_trans_q  <= trans;
+    end
+  end
+
+  // Admit the block if the skid buffer has room for it, else drop it
+  assign admit = decision_out.deliver & room;
+  assign drop = decision_out.ended | (decision_out.deliver & ~room);
+
+  assign admit_blk.tag_hi = held_tag_hi_q;
+  assign admit_blk.epoch = held_epoch_q;
+  assign admit_blk.trans = held_trans_q;
   assign admit_blk.disc = disc_pend_q;
 
   // Flag the next delivered block after a drop or a timeline start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       disc_pend_q <= 1'b1;
-    end else if (decide_i) begin
-      if (start_i | drop) begin
-        disc_pend_q <= 1'b1;
-      end else if (admit) begin
-        disc_pend_q <= 1'b0;
-      end
+    end else if (decision_out.start | drop) begin
+      disc_pend_q <= 1'b1;
+    end else if (admit) begin
+      disc_pend_q <= 1'b0;
     end
   end
 
@@ -120,25 +152,16 @@ module dln_sfb_chan
     end
   end
 
-  // Hold the admission until the block's first sample leaves the overlap-add
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      admit_dly_q <= '0;
-    end else begin
-      admit_dly_q <= {admit_dly_q[ADMIT_DLY-2:0], admit};
-    end
-  end
-
   // Write the 16 samples of an admitted block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_q <= 1'b0;
     end else if (ola_slot == '0) begin
-      write_q <= admit_dly_q[ADMIT_DLY-1];
+      write_q <= admit;
     end
   end
 
-  assign beat_valid = (ola_slot == '0) ? admit_dly_q[ADMIT_DLY-1] : write_q;
+  assign beat_valid = (ola_slot == '0) ? admit : write_q;
 
   // Skid buffer and stream master
   dln_sfb_skid u_skid (

@@ -87,6 +87,13 @@ package dln_sfb_pkg;
     logic [GEN_W-1:0] gen;
   } dln_sfb_hist_t;
 
+  // Delivery decision of one block, each flag qualified by the decision strobe
+  typedef struct packed {
+    logic start;
+    logic ended;
+    logic deliver;
+  } dln_sfb_decision_t;
+
   // Fields of an admitted block
   typedef struct packed {
     logic [TAG_HI_W-1:0] tag_hi;

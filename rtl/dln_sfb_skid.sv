@@ -39,9 +39,13 @@ module dln_sfb_skid
 
   // Beats of admitted blocks that have not been read, including beats still to be written
   assign level    = {resv_ptr_q, SLOT_W'(0)} - rd_ptr_q;
-  assign room_o   = (level <= PTR_W'(ROOM_LIMIT));
   assign rd_avail = (wr_ptr_q != rd_ptr_q);
   assign rd_fire  = rd_avail & (~tvalid_q | m_axis_tready_i);
+
+  // Find room for a block among the beats left after this cycle's read. Note that tready
+  // reaches the admission through the read enable and one AND-OR only, because the level
+  // compares depend on flops alone.
+  assign room_o   = (level <= PTR_W'(ROOM_LIMIT)) | (rd_fire & (level == PTR_W'(ROOM_LIMIT + 1)));
 
   // Reserve a block and note its sideband
   always_ff @(posedge clk_i or negedge rst_ni) begin

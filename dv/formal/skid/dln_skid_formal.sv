@@ -33,6 +33,7 @@ module dln_skid_formal
   logic           [    COUNT_W-1:0] owed_q;
   logic           [    COUNT_W-1:0] held_q;
   logic           [    COUNT_W-1:0] unread;
+  logic                             read_now;
 
   logic                             beat_armed_q;
   logic           [    COUNT_W-1:0] beat_ahead_q;
@@ -67,9 +68,9 @@ module dln_skid_formal
     end
   end
 
-  // Admit with room, and write only reserved beats
+  // Admit with room, and write only reserved beats, from the cycle of the admission on
   assign admit      = admit_req & room;
-  assign beat_valid = beat_req & (owed_q != '0);
+  assign beat_valid = beat_req & ((owed_q != '0) | admit);
   assign handshake  = tvalid & tready;
 
   dln_sfb_skid u_dut (
@@ -99,6 +100,9 @@ module dln_skid_formal
   end
 
   assign unread = owed_q + held_q - COUNT_W'(tvalid);
+
+  // A written beat moves to the output register when the register is free or taken
+  assign read_now = (held_q != COUNT_W'(tvalid)) & (~tvalid | tready);
 
   // Track one beat from its write to its delivery
   assign beat_take = beat_valid & arm_beat & ~beat_armed_q;
@@ -168,7 +172,7 @@ module dln_skid_formal
       // Levels
       a_level_bound : assert (u_dut.level <= (SKID_ADDR_W + 1)'(SKID_DEPTH));
       a_unread_bound : assert (unread <= COUNT_W'(SKID_DEPTH));
-      a_room_rule : assert (room == (unread <= COUNT_W'(ROOM_LIMIT)));
+      a_room_rule : assert (room == (unread - COUNT_W'(read_now) <= COUNT_W'(ROOM_LIMIT)));
       a_valid_held : assert (!tvalid || held_q != '0);
 
       // Tracked beat stays inside and leaves in order with its data
@@ -219,6 +223,7 @@ module dln_skid_formal
       c_beat_out : cover (beat_out && beat_ahead_q == '0 && held_q > COUNT_W'(2));
       c_block_last : cover (block_out && block_beat_q == SLOT_W'(HOP - 1));
       c_full : cover (unread == COUNT_W'(SKID_DEPTH) && admit_req && !room);
+      c_room_on_read : cover (unread == COUNT_W'(ROOM_LIMIT + 1) && read_now && admit);
     end
   end
 

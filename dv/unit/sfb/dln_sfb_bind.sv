@@ -8,9 +8,10 @@ bind dln_sfb_chan dln_sfb_chk u_chk (
     .tdata     (m_axis_tdata_o),
     .tlast     (m_axis_tlast_o),
     .tuser     (m_axis_tuser_o),
-    .decide    (decide_i),
-    .deliver   (deliver_i),
-    .ended     (ended_i),
+    .decide    (decision_out != '0),
+    .deliver   (decision_out.deliver),
+    .ended     (decision_out.ended),
+    .decided   (decision.deliver),
     .admit     (admit),
     .drop      (drop),
     .drop_out  (drop_o),
@@ -22,6 +23,5 @@ bind dln_sfb_chan dln_sfb_chk u_chk (
     .beat_data (ola_data),
     .admit_blk (admit_blk),
     .room      (room),
-    .admit_out (admit_dly_q[ADMIT_DLY-1]),
     .out_slot  (ola_slot)
 );

@@ -14,10 +14,11 @@ module dln_sfb_chk
     input logic                             tlast,
     input dln_beam_user_t                   tuser,
 
-    // Delivery decision
+    // Delivery decision at the first write, and a delivery at the history
     input logic decide,
     input logic deliver,
     input logic ended,
+    input logic decided,
     input logic admit,
     input logic drop,
     input logic drop_out,
@@ -31,12 +32,14 @@ module dln_sfb_chk
     input dln_cpx_t                     beat_data,
     input dln_sfb_blk_t                 admit_blk,
     input logic                         room,
-    input logic                         admit_out,
     input logic         [   SLOT_W-1:0] out_slot
 );
 
   localparam int unsigned PTR_W = SKID_ADDR_W + 1;
   localparam int unsigned COUNT_W = SKID_ADDR_W + 2;
+  localparam int unsigned ADMIT_DLY = FFT_LAT + OLA_LAT - HOP;
+  localparam int unsigned SINCE_MAX = ADMIT_DLY - 1;
+  localparam int unsigned SINCE_W = $clog2(SINCE_MAX + 1);
 
   logic         [      PTR_W-1:0] written;
   logic         [      PTR_W-1:0] unwritten;
@@ -47,6 +50,8 @@ module dln_sfb_chk
   logic         [    COUNT_W-1:0] owed_q;
   logic         [    COUNT_W-1:0] held_q;
   logic         [    COUNT_W-1:0] unread;
+  logic                           read_now;
+  logic         [    SINCE_W-1:0] since_decided_q;
   logic                           beat_q;
   logic         [    COUNT_W-1:0] beat_ahead_q;
   logic         [BEAM_DATA_W-1:0] beat_data_q;
@@ -87,11 +92,25 @@ module dln_sfb_chk
     end
   end
 
-  assign unread = owed_q + held_q - COUNT_W'(tvalid);
+  assign unread   = owed_q + held_q - COUNT_W'(tvalid);
+
+  // A written beat moves to the output register when the register is free or taken
+  assign read_now = (held_q != COUNT_W'(tvalid)) & (~tvalid | tready);
+
+  // Count cycles after the last delivery decided at the history, up to the one that writes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_decided_q <= SINCE_W'(SINCE_MAX);
+    end else if (decided) begin
+      since_decided_q <= '0;
+    end else if (since_decided_q != SINCE_W'(SINCE_MAX)) begin
+      since_decided_q <= since_decided_q + SINCE_W'(1'b1);
+    end
+  end
 
   // Track one beat at a time from its write to its delivery
   assign beat_take = beat_valid & ~beat_q;
-  assign beat_out = beat_q & handshake & (beat_ahead_q == '0);
+  assign beat_out  = beat_q & handshake & (beat_ahead_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,7 +166,7 @@ module dln_sfb_chk
 
   a_room_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      room == (unread <= COUNT_W'(SKID_DEPTH - HOP)));
+      room == (unread - COUNT_W'(read_now) <= COUNT_W'(SKID_DEPTH - HOP)));
 
   // Tracked beat stays inside, leaves in order with its data, and waits for at most
   // SKID_DEPTH cycles with the modem ready
@@ -219,14 +238,24 @@ module dln_sfb_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) written <= level);
 
   a_write_reserved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid |-> unwritten != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid |-> unwritten != '0 || admit);
+
+  a_admit_writes_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit |-> beat_valid && unwritten == '0);
 
   a_admit_with_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      admit |-> level <= PTR_W'(SKID_DEPTH - HOP));
+      admit |-> COUNT_W'(level) - COUNT_W'(read_now) <= COUNT_W'(SKID_DEPTH - HOP));
 
   a_write_from_slot_0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_out |-> out_slot == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deliver |-> out_slot == '0);
+
+  // The channel holds the sideband of one delivered block between its decision and its write
+  a_one_delivery_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decided |-> since_decided_q == SINCE_W'(SINCE_MAX));
 
   // One outcome per block, one drop pulse per lost block
   a_deliver_outcome :

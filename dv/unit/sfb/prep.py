@@ -21,6 +21,10 @@ TAPS = 256
 FULL_SCALE = 32768.0
 W = np.exp(2j * np.pi / N_SUB)
 
+# Cycles from a block's classification to its outcome, the cycle that writes its first sample
+# (Filter banks, Block delivery)
+OUTCOME_DELAY = 14
+
 # Sink modes: always ready, ready 7 cycles in 8, stalled, ready every other cycle
 READY, RANDOM, STALL, HALF = 0, 1, 2, 3
 
@@ -253,6 +257,11 @@ def classify(sc, cycles):
             frame_open = True
         elif slot == HOP - 1:
             frame_open = False
+
+    # Carry each classification to its outcome, and lose the ones that a reset overtakes
+    reset_at = [number for number, cycle in enumerate(cycles) if cycle["rst"]]
+    decisions = [(number + OUTCOME_DELAY, window) for number, window in decisions
+                 if not any(number < r <= number + OUTCOME_DELAY for r in reset_at)]
 
     blocks = []
     for decide_cycle, window in decisions:

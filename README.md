@@ -168,6 +168,12 @@ the channel, because ABC maps each flattened unit as one netlist. The whole bloc
 gate-level runs below have not been repeated since, so their figures are from the channel
 before the split.
 
+The synthesis channel was synthesized once more after its block decision moved to the cycle
+of the first skid buffer write (`make synth SYNTH_UNITS=sfb_chan`). It has 58,256 cells and
+16 macros, its worst path is the same twiddle product with 45 ps of slack, and the paths
+from `m_axis_tready_i` have 987 ps. The sfb unit, the whole block and the gate-level runs
+have not been repeated since.
+
 | Small build | Instances | Cells | Macros | Worst setup slack |
 | --- | --- | --- | --- | --- |
 | whole block, timed whole | 1 | 2,231,329 | 141 | 222 ps |
@@ -257,11 +263,11 @@ and 4.8 GB, run in 354 s and 2.0 GB). Every cell of that netlist has therefore p
 the reset from X and `dp_smoke` at gate level in one of the runs.
 
 That netlist predates the latest RTL changes, which touch the analysis bank control
-(`afb_small`), the snapshot unit, the solver control, the canceller, the power meter and
-the glue. The netlists of those units have not been synthesized and run again, so `make
+(`afb_small`), the snapshot unit, the solver control, the canceller, the power meter, the
+synthesis channel and the glue. The netlists of those units have not been synthesized and run again, so `make
 gates` has not passed whole on the present RTL (see the known issues). The later run
 synthesized `comb_small`, `cmac_small`, `afb_branch`, `afb_fft`, `sfb_small` and
-`sfb_chan` again from the present RTL. On those netlists `sfb_small` and `qrd_icell`
+`sfb_chan` again, from the RTL before the channel's latest change. On those netlists `sfb_small` and `qrd_icell`
 passed `dp_smoke` again (117,605 and 436,000 cells at gate level, `qrd_icell` built in 2.8
 GB instead of 4.8 GB without the DFG optimizer), and `comb_small` and `afb_branch,afb_fft`
 passed the reset from X again (3,933 checks and no error each).
@@ -416,9 +422,9 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
 - The 3 dB SINR target is met with users at about 11 dB in-band SNR. With a user at about
   27 dB the block, like a float RLS, ends about 15 dB below the optimum after 256 updates.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
-  but cannot drain the backlog while the stream runs. Stalls totalling 34 cycles or more
-  already lose a block (counted and flagged), wherever the stall starts in the block, against
-  the 48 cycles that the interface specification allows, so `dp_skid` fails in both builds.
+  but cannot drain the backlog while the stream runs. Every stall cycle adds a cycle of
+  latency, and stalls totalling more than 48 cycles between drops or pauses lose a block
+  (counted and flagged), wherever the stall starts in the block (`make top TEST=dp_skid`).
 - An element masked with the auxiliary (blocking) weights left unchanged ends 3.3 to 4.1 dB
   (large build, in band) and 4.8 to 5.0 dB (small build, in band) below the optimum for
   the masked array at the last post within 256 updates, because the auxiliary beams no
@@ -433,9 +439,9 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
 - `make gates` has not passed whole on the present RTL. Every cell of the small build's
   netlist has passed `dp_smoke` and the reset from X at gate level, but that netlist
   predates the changes to the analysis bank control, the snapshot unit, the solver
-  control, the canceller, the power meter and the glue, whose netlists have not been
-  synthesized and run again. A gate-level build of a large group takes 20 to 35 minutes
-  of C++ compilation beside other work.
+  control, the canceller, the power meter, the synthesis channel and the glue, whose
+  netlists have not been synthesized and run again. A gate-level build of a large group
+  takes 20 to 35 minutes of C++ compilation beside other work.
 - The whole small build has not been synthesized and timed whole again since the
   overlap-add split and the later changes, so its figure in the synthesis section is from
   an earlier state of the RTL.
