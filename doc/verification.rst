@@ -186,6 +186,13 @@ Top-level tests
        either order, with the beam's own epoch on its blocks. Codes, ``BRESP``, ``PENDING``,
        interrupt bits, outputs and epochs against the model, and no block lost with the modem
        ready
+   * - ``ctl_irq_race``
+     - both
+     - A single gap placed as a link drop (``LINK_DROP_CYCLES`` 0) on an exact cycle, with the
+       write that clears ``IRQ_STATUS.LINK_DROP`` completing two cycles before it, one cycle
+       before, in the same cycle, one cycle after and two cycles after: the bit and ``irq_o``
+       stay set up to the same cycle and clear after it. A read of ``GAPS`` one cycle before the
+       gap is counted, in its cycle and one cycle after, with the next read returning the rest
    * - ``ctl_reset_commit``
      - both
      - ``COMMIT`` and ``CANCEL`` writes set up during reset and at directed and seeded points
@@ -283,6 +290,20 @@ Top-level tests
        (tag ``T + 240``) has left the beamformer. A frame has left the beamformer at least 240
        cycles before the beat of its last sample leaves the block, because that beat needs the
        15 frames after it
+   * - ``adp_sat_count``
+     - both
+     - Tones on subband centres (0, 16, 5 and 9) on every element, the last user beam on
+       four elements and auxiliary beam 0 on four others, adapting at ``LAMBDA_SHIFT`` 6 and
+       ``INPUT_SHIFT`` 3 with ``R_FLOOR`` above an empty subband. Over two post periods without
+       saturation ``POSTS`` reads 2 and ``HELD`` 56 (the 28 empty subbands twice), and
+       ``SKIPS``, ``CANC_SAT``, ``COMB_SAT`` and their interrupt bits stay zero. The main beam
+       negated for 256 frames between posts doubles the canceller output, and ``CANC_SAT``
+       counts 2 per frame (subbands 0 and 16 share a cycle, subband 5 has its own, subband 9
+       does not clip), with ``IRQ_STATUS.CANC_SAT`` masked, enabled and cleared. A gain of 1.9
+       for 512 frames clips the beamformer in the same pattern: ``COMB_SAT`` counts 2 per frame
+       and ``SKIPS`` 3 per round, within one round at each end. Auxiliary beam 1, outside the
+       selection and switched with ``AUX_CHANGED`` naming only it, clips in subbands 0 and 16
+       alone over the same frames and counts 1 per frame, with no restart and no extra skip
 
 The adaptive checks in ``dv/py`` fit the weights the block applies from its output and
 compare the output SINR with the Wiener optimum per subband (computed without the desired

@@ -47,6 +47,7 @@
 `include "ctl_resync.svh"
 `include "ctl_resync_fast.svh"
 `include "ctl_race.svh"
+`include "ctl_irq_race.svh"
 `include "ctl_reset_commit.svh"
 `include "ctl_regs.svh"
 `include "ctl_steer.svh"
@@ -69,6 +70,7 @@
 `include "adp_auxsel_hold.svh"
 `include "adp_sel_latch.svh"
 `include "adp_fault_clear.svh"
+`include "adp_sat_count.svh"
 
 // Reset, register map, power meter and lane slip tests
 `include "dp_lane_base.svh"
