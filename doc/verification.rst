@@ -748,7 +748,7 @@ Gate-level runs
 
 ``make gates`` simulates the small build's synthesized netlist (``make synth
 SYNTH_UNITS=top_small_units``), in which every unit of ``dln_top`` has a netlist of its own
-and only the top level's glue is mapped flat. The whole netlist (2,259,274 cells) fits
+and only the top level's glue is mapped flat. The whole netlist (1,975,048 cells) fits
 neither simulator in the 6 GB that each tool may use (``GATES_MEM_GB``), so it is run in
 groups of units. In each run the glue and the group's units are at gate level and every
 other unit is simulated from its RTL. A group names units (``canc_small``), a unit without
@@ -792,109 +792,104 @@ Yosys has flattened the cells' Liberty functions into each netlist.
      - C++ build
      - Simulation
    * - ``afb_small-afb_branch-afb_fft``
-     - 292,572
+     - 12,595
      - dp_smoke, Verilator
      - passed
-     - 235 s, 3.1 GB
-     - 557 s, 1.9 GB
-     - 1 s, 17 MB
+     - 33 s, 0.3 GB
+     - 177 s, 1.0 GB
+     - 0.3 s, 10 MB
    * - ``canc_small``
-     - 174,061
+     - 174,153
      - dp_smoke, Verilator
      - passed
-     - 189 s, 2.5 GB
-     - 549 s, 1.5 GB
-     - 1 s, 16 MB
+     - 203 s, 2.3 GB
+     - 793 s, 1.8 GB
+     - 1 s, 18 MB
    * - ``qrd_small-qrd_icell``
-     - 117,802
+     - 117,022
      - dp_smoke, Verilator
      - passed
-     - 129 s, 1.8 GB
-     - 492 s, 1.3 GB
-     - 1 s, 14 MB
+     - 152 s, 1.6 GB
+     - 574 s, 1.6 GB
+     - 1 s, 16 MB
    * - ``qrd_icell``
      - 436,000
      - dp_smoke, Verilator
      - passed
-     - 310 s, 4.8 GB
-     - 1494 s, 2.4 GB
-     - 6 s, 25 MB
-   * - ``sfb_small``
-     - 117,879
-     - dp_smoke, Verilator
-     - passed
-     - 125 s, 1.7 GB
-     - 487 s, 1.3 GB
-     - 1 s, 14 MB
+     - 251 s, 3.0 GB
+     - 985 s, 1.6 GB
+     - 2 s, 20 MB
    * - ``comb_small``
      - 500,483
      - dp_smoke, Verilator
      - passed
-     - 327 s, 3.6 GB
-     - 1773 s, 3.2 GB
-     - 4 s, 29 MB
+     - 330 s, 3.8 GB
+     - 1914 s, 3.4 GB
+     - 14 s, 30 MB
    * - ``afb_branch,afb_fft``
      - 476,260
      - dp_smoke, Verilator
      - passed
-     - 269 s, 3.5 GB
-     - 1268 s, 2.1 GB
-     - 8 s, 23 MB
+     - 293 s, 3.7 GB
+     - 1207 s, 2.3 GB
+     - 2 s, 23 MB
    * - ``ingress_small,power_small,snap_small,rst_sync,wbank_small``
-     - 141,117
+     - 140,772
      - dp_smoke, Verilator
      - passed
-     - 182 s, 2.4 GB
-     - 512 s, 1.5 GB
-     - 1 s, 16 MB
-   * - ``afb_small-afb_branch-afb_fft,sfb_small``
-     - 410,439
-     - reset from X, Icarus
-     - passed, 3933 checks, 0 errors
-     - 307 s, 4.4 GB
-     - -
-     - 149 s, 1.7 GB
+     - 178 s, 2.2 GB
+     - 694 s, 1.7 GB
+     - 1 s, 18 MB
    * - ``afb_branch,afb_fft``
-     - 479,444
-     - reset from X, Icarus
-     - not built
-     - 5 s, 957 MB
-     - -
-     - -
-   * - ``qrd_small``
-     - 553,790
+     - 476,260
      - reset from X, Icarus
      - passed, 3933 checks, 0 errors
-     - 174 s, 5.1 GB
+     - 192 s, 5.0 GB
      - -
-     - 102 s, 2.1 GB
+     - 359 s, 2.1 GB
+   * - ``qrd_small``
+     - 553,010
+     - reset from X, Icarus
+     - passed, 3933 checks, 0 errors
+     - 179 s, 5.4 GB
+     - -
+     - 102 s, 2.2 GB
    * - ``comb_small``
      - 500,483
      - reset from X, Icarus
      - passed, 3933 checks, 0 errors
-     - 170 s, 5.0 GB
+     - 166 s, 5.2 GB
      - -
-     - 99 s, 2.1 GB
+     - 89 s, 2.2 GB
    * - ``canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small``
-     - 315,166
+     - 314,913
      - reset from X, Icarus
      - passed, 3933 checks, 0 errors
-     - 193 s, 3.7 GB
+     - 201 s, 3.9 GB
      - -
-     - 88 s, 1.4 GB
+     - 90 s, 1.4 GB
+   * - ``sfb_small``
+     - 117,847
+     - dp_smoke, Verilator
+     - passed
+     - 107 s, 1.3 GB
+     - 575 s, 1.4 GB
+     - 1 s, 14 MB
+   * - ``afb_small-afb_branch-afb_fft,sfb_small``
+     - 130,430
+     - reset from X, Icarus
+     - passed, 3933 checks, 0 errors
+     - 101 s, 1.8 GB
+     - -
+     - 64 s, 0.7 GB
 
-The table lists the runs of one ``make gates JOBS=2``, except the ``dp_smoke`` rows of
-``comb_small`` and ``afb_branch,afb_fft``, which come from a later run with
-``GATES_PARALLEL=1``. In every group ``dp_smoke`` gave the same figures as on the RTL, and
-every reset run that Icarus could build passed. The two groups first ran as one, which
-stopped at the 6 GB cap in Verilator. Run apart, and with Verilator's DFG optimizer turned
-off (``-fno-dfg``), each built in under 4 GB. A second run of the reset group of the
-analysis branches and FFTs alone (``GATES_GROUPS=none GATES_RESET_GROUPS=afb_branch,afb_fft``),
-with the parameters dropped from those instances, passed with 3,933 checks and no error,
-so every cell of the netlist has passed both runs at gate level. The netlists of the
-analysis bank control, the snapshot unit, the solver control, the canceller, the power
-meter and the glue predate their latest RTL changes and have not been run again, so the
-gate-level runs are listed as a known issue.
+The rows above the last two come from one ``make gates JOBS=2``, which passed every run on
+the netlists of the present RTL but the synthesis channel's. The two groups that hold the
+synthesis bank ran again after its channel was synthesized from the present RTL
+(``GATES_GROUPS=sfb_small GATES_RESET_GROUPS=afb_small-afb_branch-afb_fft,sfb_small``, the
+last two rows). That run covers only those units, so its own verdict is a failure for the
+others. In every group ``dp_smoke`` gave the same figures as on the RTL, so every cell of
+the present netlist has passed both runs at gate level.
 
 Planned cases
 -------------
