@@ -198,24 +198,24 @@ OpenROAD capped at 6 GB (`SYNTH_MEM_GB=6`), every unit was synthesized and timed
 timing of the whole netlist ran out of memory, so the block is timed whole only as
 `top_small_hier` above. The netlist holds 1,975,048 cells in all.
 
-| Unit (netlist) | Instances | Cells each | Worst setup slack |
-| --- | --- | --- | --- |
-| top-level glue (top_small_units) | 1 | 12 | - |
-| reset synchronizer (rst_sync) | 1 | 5 | 1623 ps |
-| ingress (ingress_small) | 1 | 86,768 | 211 ps |
-| analysis bank control and history (afb_small) | 1 | 12,583 | 487 ps |
-| analysis branch (afb_branch) | 8 | 38,603 | 218 ps |
-| analysis FFT (afb_fft) | 8 | 20,928 | 175 ps |
-| beamformer control (comb_small) | 1 | 9,611 | 532 ps |
-| beam sum of 8 terms (cmac_small) | 12 | 40,905 | 224 ps |
-| snapshot unit (snap_small) | 1 | 7,078 | 845 ps |
-| solver control, boundary cell and back-substitution (qrd_small) | 1 | 117,010 | 465 ps |
-| solver internal cell (qrd_icell) | 4 | 108,997 | 789 ps |
-| canceller (canc_small) | 1 | 174,141 | 525 ps |
-| synthesis bank control (sfb_small) | 1 | 1,323 | 45 ps |
-| synthesis channel (sfb_chan) | 2 | 58,256 | 45 ps |
-| power meter (power_small) | 1 | 24,632 | 630 ps |
-| weight bank (wbank_small) | 1 | 22,277 | 439 ps |
+| Unit (netlist) | Instances | Cells each | Macros each | Worst setup slack |
+| --- | --- | --- | --- | --- |
+| top-level glue (top_small_units) | 1 | 12 | 0 | - |
+| reset synchronizer (rst_sync) | 1 | 5 | 0 | 1623 ps |
+| ingress (ingress_small) | 1 | 86,768 | 0 | 211 ps |
+| analysis bank control and history (afb_small) | 1 | 12,583 | 96 | 487 ps |
+| analysis branch (afb_branch) | 8 | 38,603 | 0 | 218 ps |
+| analysis FFT (afb_fft) | 8 | 20,928 | 0 | 175 ps |
+| beamformer control (comb_small) | 1 | 9,611 | 0 | 532 ps |
+| beam sum of 8 terms (cmac_small) | 12 | 40,905 | 0 | 224 ps |
+| snapshot unit (snap_small) | 1 | 7,078 | 16 | 845 ps |
+| solver control, boundary cell and back-substitution (qrd_small) | 1 | 117,010 | 20 | 465 ps |
+| solver internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
+| canceller (canc_small) | 1 | 174,141 | 0 | 525 ps |
+| synthesis bank control (sfb_small) | 1 | 1,323 | 0 | 45 ps |
+| synthesis channel (sfb_chan) | 2 | 58,256 | 16 | 45 ps |
+| power meter (power_small) | 1 | 24,632 | 0 | 630 ps |
+| weight bank (wbank_small) | 1 | 22,277 | 73 | 439 ps |
 
 The slack of a unit with parts is that of the unit timed with its parts' netlists.
 
