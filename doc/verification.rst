@@ -739,9 +739,8 @@ of a branch half into a subtraction and the analysis bank test kills it. m38 swa
 operands of an inverse FFT stage's pair select and the inverse FFT test kills it
 (``make mutants MUTANT_ROWS=m37,m38``).
 
-A full run of the table took 21 minutes of wall time and 67 minutes of CPU time on an
-8-core machine shared with other jobs (load average about 15), against a target of 15
-minutes. It has not been timed on an idle machine.
+A full run of the table took 499 s in a clean-clone ``.ci/run`` alone on the 8-core
+machine, with its baselines taken from the suite and the formal proofs beside it.
 
 Gate-level runs
 ---------------
@@ -1057,9 +1056,7 @@ total was also measured on an idle machine.
      - 13 min with 4 rows at a time, 81 min of CPU time
      - 10 to 12 min
    * - Total
-     - 42 min for a clean-clone ``.ci/run`` with an empty ``HOME`` (183 min of CPU time,
-       instrumented suite 27 min, mutants 15 min) with a layout run and part of a
-       gate-level build sharing the machine, after the mutants began to take their
-       baselines from the suite. Before that change, 27 min on an otherwise idle machine
-       (instrumented suite 13 min, mutants 11 min) and 35 min in another idle run
+     - 29 min (1,759 s) for a clean-clone ``.ci/run`` with an empty ``HOME``, alone on the
+       machine: instrumented suite 1,243 s, mutants 499 s beside the formal proofs. Earlier
+       runs took 42 min with a layout run and part of a gate-level build sharing the machine
      - about 30 min

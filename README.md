@@ -63,10 +63,9 @@ make check
 
 `make check` runs `make lint elab coverage formal mutants`, with `make lint elab` beside
 `make coverage` and `make formal` beside `make mutants`, and CI runs it. A clean-clone
-`.ci/run` with an empty `HOME` passed in 42 minutes (183 minutes of CPU time, instrumented
-suite 27 minutes, mutants 15 minutes) on the 8-core machine while one layout run and, for
-part of the time, one gate-level build shared it. It has not been timed on an idle machine
-since the changes that shorten it. `make lint` runs Verilator `-Wall` and slang on both
+`bash .ci/run` with an empty `HOME`, alone on the 8-core machine, passed in 29 minutes
+(1,759 s with the package installation; instrumented suite 21 minutes, mutants 8 minutes
+beside the formal proofs). `make lint` runs Verilator `-Wall` and slang on both
 builds, and `make elab` runs the Yosys structural check. `make coverage` is `make test` on instrumented builds followed by the
 coverage report. It runs every unit and top-level test with the same seeds, assertions and
 known issues, fails on any other failing test, and then fails below 90% of the RTL's lines
@@ -120,7 +119,7 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
 | `SOLVER_STATUS.FAULT` cleared, read back to back on the APB port: adapt reset, auxiliary switch, calibration restart | within 2 cycles of the write, when the switching frame leaves the beamformer, 1 to 3 rounds after the restart frame | first read after the write, 63 cycles after frame T entered (bounds 15 and 110), 2.3 to 2.4 rounds after the restart frame entered | first read after the write, 53 cycles (bounds 15 and 107), 2.5 rounds | `make top TEST=adp_fault_clear` |
 | `COMMIT` or `CANCEL` write waiting through reset and the clearing sweep | completes 1 cycle after `INIT_DONE`, refused as the reference model decides | every request set up before `INIT_DONE` completes in the cycle after the first with `INIT_DONE` high, refused with `NO_TIME` or `CANCEL_NONE` | same | `make top TEST=ctl_reset_commit` |
-| RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 593 of 593 line points (100.0%), 500 of 501 branch points (99.8%) | merged into the same figure | `make coverage` |
+| RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 595 of 595 line points (100.0%), 500 of 501 branch points (99.8%) | merged into the same figure | `make coverage` |
 | Cover points of the test plan hit | every one, or listed with a reason | 56 of 56, none listed | merged into the same figure | `make coverage` |
 | Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.002 and +0.003 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
 | Back-substitution solutions past the formats not saturated as specified | none | none of 2,401 weight parts | none of 1,205 | `make unit-qrd_bsub` |
