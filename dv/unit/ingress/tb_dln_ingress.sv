@@ -457,10 +457,21 @@ module tb_dln_ingress;
 
     model_pipe.push_back(expected);
     due = model_pipe.pop_front();
-    check(out_side == due.side, $sformatf("side %p, expected %p", out_side, due.side));
+
+    // Format these messages only on a mismatch, because printing the side band with %p on
+    // every passing cycle takes most of the run time
+    if (out_side == due.side) begin
+      checks++;
+    end else begin
+      check(1'b0, $sformatf("side %p, expected %p", out_side, due.side));
+    end
     for (int e = 0; e < N_ELEM; e++) begin
-      check(out_data[e] == due.data[e], $sformatf(
-            "lane %0d data %h, expected %h at %p", e, out_data[e], due.data[e], due.side));
+      if (out_data[e] == due.data[e]) begin
+        checks++;
+      end else begin
+        check(1'b0, $sformatf(
+              "lane %0d data %h, expected %h at %p", e, out_data[e], due.data[e], due.side));
+      end
     end
 
     // Advance the lanes
@@ -612,8 +623,12 @@ module tb_dln_ingress;
       end else begin
         want = ident_sample(e, tau);
       end
-      check(out_data[e] == want, $sformatf(
-            "lane %0d at time %0d holds %h, source sample %h", e, t, out_data[e], want));
+      if (out_data[e] == want) begin
+        checks++;
+      end else begin
+        check(1'b0, $sformatf(
+              "lane %0d at time %0d holds %h, source sample %h", e, t, out_data[e], want));
+      end
       if (out_data[e] != '0) ident_nonzero[e]++;
     end
     ident_checked++;
@@ -932,6 +947,146 @@ module tb_dln_ingress;
     gap_permille = 0;
     step(60);
     check(count_gap.sum() > 200 && count_link_drop.sum() > 0, "random gaps not seen");
+    link_drop_cycles = 16'd64;
+  endtask
+
+  // Gap runs past the range of the lane's 16-bit run counter
+  localparam int unsigned LONG_LANE = 13;
+  localparam int unsigned SHORT_LANE = 22;
+  localparam int unsigned TOP_LIMIT = 65535;
+  localparam int unsigned LONG_RUN = 66000;
+  localparam int unsigned LIMIT_CHANGE_GAP = 65700;
+  localparam int unsigned LOW_LIMIT = 20;
+  localparam int unsigned DROP_RUN = 50;
+  localparam int unsigned SHORT_RUN = 19;
+  localparam int unsigned BEATS_BETWEEN = 100;
+
+  longint watch_drop_gaps[$];
+
+  function automatic string drop_gap_list();
+    string text = "";
+    foreach (watch_drop_gaps[i]) begin
+      text = {text, (i > 0) ? " " : "", $sformatf("%0d", watch_drop_gaps[i])};
+    end
+    return (text == "") ? "none" : text;
+  endfunction
+
+  // Step until a lane has counted this many gaps, then some cycles more, noting the lane's gap
+  // count in every cycle that counts one of its link drops
+  task automatic watch_lane(input int lane, input longint gaps, input int extra_cycles);
+    int drops = count_link_drop[lane];
+    longint guard = gaps - count_gap[lane] + 200;
+    longint watched = 0;
+    while (count_gap[lane] < gaps || extra_cycles > 0) begin
+      if (count_gap[lane] >= gaps) extra_cycles--;
+      step(1);
+      watched++;
+      if (count_link_drop[lane] != drops) begin
+        drops = count_link_drop[lane];
+        watch_drop_gaps.push_back(count_gap[lane]);
+      end
+      if (watched % 16384 == 0) begin
+        $display("[%0d] lane %0d: %0d gaps, %0d link drops", cycle, lane, count_gap[lane],
+                 count_link_drop[lane]);
+      end
+      if (watched > guard + extra_cycles) begin
+        check(1'b0, $sformatf("lane %0d reached %0d of %0d gaps", lane, count_gap[lane], gaps));
+        return;
+      end
+    end
+  endtask
+
+  task automatic scenario_long_gap_run();
+    longint base;
+    longint run_start;
+    start_scenario("gap run past the run counter's range");
+    clear_counters();
+    watch_drop_gaps.delete();
+    link_drop_cycles = 16'(TOP_LIMIT);
+    ident_on = 1'b1;
+
+    // Hold one lane in gaps for 66,000 samples and another for one gap short of the limit
+    base = cycle + 10 - source_offset[LONG_LANE];
+    gap_windows.push_back('{lane: LONG_LANE, first: base, last: base + LONG_RUN - 1});
+    base = cycle + 10 - source_offset[SHORT_LANE];
+    gap_windows.push_back('{lane: SHORT_LANE, first: base, last: base + TOP_LIMIT - 2});
+
+    // Lower the limit once the counter has saturated, which must not count the run again
+    watch_lane(LONG_LANE, LIMIT_CHANGE_GAP, 0);
+    check(count_link_drop[LONG_LANE] == 1 && count_gap[SHORT_LANE] == TOP_LIMIT - 1, $sformatf(
+          "before the limit change: lane %0d %0d link drops, lane %0d %0d gaps",
+          LONG_LANE,
+          count_link_drop[LONG_LANE],
+          SHORT_LANE,
+          count_gap[SHORT_LANE]
+          ));
+    link_drop_cycles = 16'(LOW_LIMIT);
+    watch_lane(LONG_LANE, LONG_RUN, BEATS_BETWEEN);
+    check(count_gap[LONG_LANE] == LONG_RUN && count_link_drop[LONG_LANE] == 1, $sformatf(
+          "long run: %0d gaps and %0d link drops, expected %0d and 1",
+          count_gap[LONG_LANE],
+          count_link_drop[LONG_LANE],
+          LONG_RUN
+          ));
+
+    // Count a drop again in a new run that reaches the limit, and none in a shorter one
+    run_start = count_gap[LONG_LANE];
+    base = cycle + 10 - source_offset[LONG_LANE];
+    gap_windows.push_back('{lane: LONG_LANE, first: base, last: base + DROP_RUN - 1});
+    watch_lane(LONG_LANE, run_start + DROP_RUN, BEATS_BETWEEN);
+    base = cycle + 10 - source_offset[LONG_LANE];
+    gap_windows.push_back('{lane: LONG_LANE, first: base, last: base + SHORT_RUN - 1});
+    watch_lane(LONG_LANE, run_start + DROP_RUN + SHORT_RUN, BEATS_BETWEEN);
+    ident_on = 1'b0;
+
+    // Compare the counts with the runs
+    check(
+        watch_drop_gaps.size() == 2 && watch_drop_gaps[0] == TOP_LIMIT &&
+              watch_drop_gaps[1] == run_start + LOW_LIMIT,
+        $sformatf(
+        "lane %0d counted link drops at gaps %s, expected %0d and %0d",
+        LONG_LANE,
+        drop_gap_list(),
+        TOP_LIMIT,
+        run_start + LOW_LIMIT
+        ));
+    check(
+        count_gap[LONG_LANE] == LONG_RUN + DROP_RUN + SHORT_RUN && count_link_drop[LONG_LANE] == 2,
+        $sformatf(
+        "lane %0d: %0d gaps and %0d link drops, expected %0d and 2",
+        LONG_LANE,
+        count_gap[LONG_LANE],
+        count_link_drop[LONG_LANE],
+        LONG_RUN + DROP_RUN + SHORT_RUN
+        ));
+    check(count_gap[SHORT_LANE] == TOP_LIMIT - 1 && count_link_drop[SHORT_LANE] == 0, $sformatf(
+          "lane %0d: %0d gaps and %0d link drops, expected %0d and 0",
+          SHORT_LANE,
+          count_gap[SHORT_LANE],
+          count_link_drop[SHORT_LANE],
+          TOP_LIMIT - 1
+          ));
+    check(
+        count_gap.sum() == count_gap[LONG_LANE] + count_gap[SHORT_LANE] &&
+              count_link_drop.sum() == count_link_drop[LONG_LANE] && count_underrun.sum() == 0 &&
+              count_overrun.sum() == 0,
+        "events on the lanes that kept running");
+
+    // Check that the gap slots held zeros and every other slot its own sample
+    check(
+        ident_checked > LONG_RUN && ident_nonzero[LONG_LANE] == ident_checked - count_gap[LONG_LANE] &&
+              ident_nonzero[SHORT_LANE] == ident_checked - count_gap[SHORT_LANE] &&
+              ident_nonzero[0] == ident_checked && ident_nonzero[5] == 0,
+        $sformatf(
+        "%0d samples checked, %0d and %0d carried data on lanes %0d and %0d",
+        ident_checked,
+        ident_nonzero[LONG_LANE],
+        ident_nonzero[SHORT_LANE],
+        LONG_LANE,
+        SHORT_LANE
+        ));
+    $display("[%0d] gap run of %0d: link drops at gaps %s, %0d samples checked", cycle, LONG_RUN,
+             drop_gap_list(), ident_checked);
     link_drop_cycles = 16'd64;
   endtask
 
@@ -1774,6 +1929,7 @@ module tb_dln_ingress;
     scenario_overrun_restart();
     scenario_skew(24, 30, 24);
     scenario_gaps_and_drops();
+    scenario_long_gap_run();
     scenario_calibration();
     scenario_commits();
     scenario_resync(5);
