@@ -35,6 +35,15 @@ module tb_qrd_bsub_env
   // Largest positive weight part
   localparam real WGT_END = 32767.0;
 
+  // Every reciprocal of a solved diagonal must lie within RECIP_REL_LIMIT of the exact value,
+  // the bound of the microarchitecture document (Solver back-substitution). The weight gain of
+  // the last selected rows, whose elements are z times the reciprocal, must stay within it too,
+  // with a standard error of at most a sixth of it. RECIP_MIN_VALUES keeps the figures from
+  // resting on a few values.
+  localparam real RECIP_REL_LIMIT = 1.0 / 8192.0;
+  localparam real GAIN_SE_LIMIT = RECIP_REL_LIMIT / 6.0;
+  localparam int unsigned RECIP_MIN_VALUES = 1000;
+
   // Solver-side ports
   logic                                     rst_n;
   logic                                     cap_valid;
@@ -111,6 +120,23 @@ module tb_qrd_bsub_env
   bsub_mean bias_ideal[2];
   bsub_mean rounding_only[2];
 
+  // Reciprocal figures, one sample per distinct diagonal
+  bit used_diag[int];
+  bit recip_seen[int];
+  int recip_history[$];
+  int unsigned recip_over = 0;
+  real recip_ulp_low = 0.0;
+  real recip_ulp_high = 0.0;
+  real recip_rel_worst = 0.0;
+  bsub_mean recip_ulp;
+  bsub_mean recip_rel;
+
+  // Weight gain against the float solution: all parts of the bias set, and its last rows
+  real gain_cross[2] = '{0.0, 0.0};
+  real gain_power[2] = '{0.0, 0.0};
+  real gain_error_sq[2] = '{0.0, 0.0};
+  int unsigned gain_parts[2] = '{0, 0};
+
   always @(posedge clk_i) edge_count <= edge_count + 1;
 
   function automatic void fail(input string message);
@@ -140,6 +166,17 @@ module tb_qrd_bsub_env
     end
     $fclose(fd);
     $display("tb %s: read %0d pairs", NAME, pairs.size());
+
+    // Note the diagonals that a solve inverts
+    foreach (pairs[n]) begin
+      for (int s = 0; s < 2; s++) begin
+        bsub_problem problem = pairs[n].problem[s];
+        for (int a = 0; a < N_AUX; a++) begin
+          if (problem.selected[a] && !problem.held) used_diag[problem.diag[a]] = 1'b1;
+        end
+      end
+    end
+    $display("tb %s: %0d distinct diagonals to invert", NAME, used_diag.size());
   endtask
 
   // Clear the capture and start pulses and stir the selections of idle beams
@@ -212,7 +249,9 @@ module tb_qrd_bsub_env
       bias_ideal[i] = new();
       rounding_only[i] = new();
     end
-    rst_n   = 1'b0;
+    recip_ulp = new();
+    recip_rel = new();
+    rst_n = 1'b0;
     r_floor = QRD_DIAG_W'(32'h800);
     aux_sel = '0;
     @(negedge clk_i);
@@ -282,9 +321,80 @@ module tb_qrd_bsub_env
     driving = 1'b0;
   end
 
+  // Add one weight part to a gain sum
+  function automatic void add_gain(input int set, input real error, input real want);
+    gain_cross[set] += error * want;
+    gain_power[set] += want * want;
+    gain_error_sq[set] += error * error;
+    gain_parts[set]++;
+  endfunction
+
+  // Fit the weight gain of one set, with its standard error
+  function automatic void fit_gain(input int set, output real gain, output real std_error);
+    real residual;
+    gain = gain_power[set] > 0.0 ? gain_cross[set] / gain_power[set] : 0.0;
+    if (gain_parts[set] < 2) begin
+      std_error = 1.0e9;
+      return;
+    end
+    residual  = gain_error_sq[set] - 2.0 * gain * gain_cross[set] + gain * gain * gain_power[set];
+    residual  = residual > 0.0 ? residual / real'(gain_parts[set] - 1) : 0.0;
+    std_error = $sqrt(residual / gain_power[set]);
+  endfunction
+
+  // Compare a reciprocal with 1 / value, in the binade of the mantissa
+  function automatic void check_recip(input int value, input int mantissa);
+    real product;
+    real power;
+    real rel;
+    real ulp;
+    int  scale;
+    if (mantissa <= 0) begin
+      recip_over++;
+      fail($sformatf("reciprocal of %0d is %0d", value, mantissa));
+      return;
+    end
+    product = real'(mantissa) * real'(value);
+    scale = $rtoi($floor($ln(product) / $ln(2.0) + 0.5));
+    power = 2.0 ** real'(scale);
+    rel = product / power - 1.0;
+    ulp = real'(mantissa) - power / real'(value);
+    if (rel > RECIP_REL_LIMIT || rel < -RECIP_REL_LIMIT) begin
+      recip_over++;
+      fail($sformatf(
+           "reciprocal of %0d: mantissa %0d, relative error %.3e, limit %.3e",
+           value,
+           mantissa,
+           rel,
+           RECIP_REL_LIMIT
+           ));
+    end
+    if (recip_seen.exists(value)) return;
+    recip_seen[value] = 1'b1;
+    recip_ulp.add(ulp);
+    recip_rel.add(rel);
+    if (ulp < recip_ulp_low) recip_ulp_low = ulp;
+    if (ulp > recip_ulp_high) recip_ulp_high = ulp;
+    if ((rel < 0.0 ? -rel : rel) > recip_rel_worst) recip_rel_worst = rel < 0.0 ? -rel : rel;
+  endfunction
+
+  // Pair each diagonal at the reciprocal's input with its output QRD_RECIP_LAT cycles later
+  always @(negedge clk_i) begin
+    recip_history.push_back(int'(dut.u_recip.value_i));
+    if (recip_history.size() > QRD_RECIP_LAT) begin
+      int value;
+      value = recip_history.pop_front();
+      if (used_diag.exists(value)) check_recip(value, int'(dut.u_recip.recip_o));
+    end
+  end
+
   // Compare one solution with the float solution of the same R and z
   function automatic void check_solution(input bsub_pair pair, input int slot);
     bsub_problem problem = pair.problem[slot];
+    int last_selected = -1;
+    for (int a = 0; a < N_AUX; a++) begin
+      if (problem.selected[a]) last_selected = a;
+    end
     if (done_held !== problem.held) begin
       fail($sformatf(
            "pair %0d slot %0d: held %0b, expected %0b", pair.index, slot, done_held, problem.held));
@@ -374,6 +484,8 @@ module tb_qrd_bsub_env
           bias_float[part].add(error);
           bias_ideal[part].add(real'(hw[part] - ideal[part]));
           rounding_only[part].add(real'(ideal[part]) - want[part]);
+          add_gain(0, error, want[part]);
+          if (a == last_selected) add_gain(1, error, want[part]);
         end
       end
     end
@@ -498,6 +610,48 @@ module tb_qrd_bsub_env
              ));
       end
     end
+
+    // Reciprocal and weight gain
+    begin
+      real gain[2];
+      real gain_se[2];
+      fit_gain(0, gain[0], gain_se[0]);
+      fit_gain(1, gain[1], gain_se[1]);
+      $display(
+          "tb %s: reciprocals of %0d distinct diagonals, error %.2f to %.2f LSB of the mantissa, mean %.2f",
+          NAME, recip_ulp.count, recip_ulp_low, recip_ulp_high, recip_ulp.mean());
+      $display("tb %s: worst relative error %.3e, mean %.3e, limit %.3e, %0d over it", NAME,
+               recip_rel_worst, recip_rel.mean(), RECIP_REL_LIMIT, recip_over);
+      $display("tb %s: weight gain %.3e over %0d parts of the bias set (standard error %.1e)",
+               NAME, gain[0], gain_parts[0], gain_se[0]);
+      $display(
+          "tb %s: weight gain %.3e over %0d parts of their last selected rows (standard error %.1e), limit %.3e",
+          NAME, gain[1], gain_parts[1], gain_se[1], RECIP_REL_LIMIT);
+      $display("MEASURE bsub_%s_recip_lsb_low %.2f", NAME, recip_ulp_low);
+      $display("MEASURE bsub_%s_recip_lsb_mean %.2f", NAME, recip_ulp.mean());
+      $display("MEASURE bsub_%s_recip_rel_worst %.3e", NAME, recip_rel_worst);
+      $display("MEASURE bsub_%s_weight_gain %.3e", NAME, gain[0]);
+      $display("MEASURE bsub_%s_weight_gain_last_row %.3e", NAME, gain[1]);
+      if (recip_ulp.count < RECIP_MIN_VALUES) begin
+        fail($sformatf(
+             "only %0d distinct diagonals reached the reciprocal, at least %0d needed",
+             recip_ulp.count,
+             RECIP_MIN_VALUES
+             ));
+      end
+      if (gain_se[1] > GAIN_SE_LIMIT) begin
+        fail($sformatf(
+             "weight gain of the last rows has a standard error of %.1e, too large to judge %.1e",
+             gain_se[1],
+             RECIP_REL_LIMIT
+             ));
+      end
+      if (gain[1] > RECIP_REL_LIMIT || gain[1] < -RECIP_REL_LIMIT) begin
+        fail($sformatf("weight gain %.3e of the last rows is past the reciprocal's bound", gain[1]
+             ));
+      end
+    end
+
     $fclose(result_file);
     errors_o = errors;
     done_o   = 1'b1;
