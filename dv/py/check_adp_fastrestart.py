@@ -11,7 +11,10 @@ import dln_adp_restart as restart  # noqa: E402
 
 WINDOW = 8192
 MAIN_LIMIT_DB = -45.0
-EDGE = 256
+
+# Blocks from a switch's T on are made from its weights alone, and blocks from T - 240 on
+# already hold frames of the next switch
+TRANSITION = 15 * adp.HOP
 
 
 def main(folder, cfg, label="adp_fastrestart"):
@@ -39,8 +42,8 @@ def main(folder, cfg, label="adp_fastrestart"):
             worst_error = -300.0
             for i in range(len(edges) - 1):
                 index = (i + 1) % 2 if beam == moving else 0
-                start = -(-(edges[i] + EDGE) // adp.HOP) * adp.HOP
-                stop = (edges[i + 1] - (EDGE if i < len(edges) - 2 else 0)) // adp.HOP * adp.HOP
+                start = -(-edges[i] // adp.HOP) * adp.HOP
+                stop = (edges[i + 1] - (TRANSITION if i < len(edges) - 2 else 0)) // adp.HOP * adp.HOP
                 error, worst, worst_tag = adp.compare_main(run, beam, start, stop, run.weights(index)[0])
                 print(f"{label}: beam {beam} from {start} to {stop}: error {error:.2f} dB against the main "
                       f"beam, worst block {worst_tag} at {worst:.2f} dB")

@@ -12,7 +12,10 @@ import dln_adp_restart as restart  # noqa: E402
 WINDOW = 8192
 MAIN_LIMIT_DB = -45.0
 KEPT_LIMIT_DB = 1.0
-EDGE = 256
+
+# Blocks from a commit's T on are made from its weights alone, and blocks from T - 240 on
+# already hold frames of the next commit
+TRANSITION = 15 * adp.HOP
 
 
 def main(folder, cfg, label="adp_soak"):
@@ -29,7 +32,7 @@ def main(folder, cfg, label="adp_soak"):
             worst_error = -300.0
             for i in range(len(commits) - 1):
                 weights = run.weights((i + 1) % 2)
-                first, last = commits[i] + EDGE, commits[i + 1] - EDGE
+                first, last = commits[i], commits[i + 1] - TRANSITION
                 error, worst, worst_tag = adp.compare_main(run, beam, first, last, weights[0])
                 print(f"{label}: beam {beam} from {first} to {last}: error {error:.2f} dB against the main "
                       f"beam, worst block {worst_tag} at {worst:.2f} dB")

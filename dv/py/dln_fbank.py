@@ -165,6 +165,48 @@ def beamform(X, w):
     return np.einsum("bke,ekj->bkj", np.asarray(w, dtype=complex), X)
 
 
+def word_parts(words):
+    """Split {im, re} 32-bit words into int64 real and imaginary parts"""
+    words = np.asarray(words, dtype=np.int64)
+    return ((words & 0xFFFF) ^ 0x8000) - 0x8000, (((words >> 16) & 0xFFFF) ^ 0x8000) - 0x8000
+
+
+def part_words(real, imag):
+    """Pack 16-bit parts into {im, re} 32-bit words"""
+    return (np.asarray(real, dtype=np.int64) & 0xFFFF) | ((np.asarray(imag, dtype=np.int64) & 0xFFFF) << 16)
+
+
+def round_sat(value, shift):
+    """Round exact int64 parts half up at 2^-shift and clip them to 16 bits"""
+    return np.clip((value + (1 << (shift - 1))) >> shift, -32768, 32767)
+
+
+def calibrate_exact(x, c):
+    """Calibration multiply of sample words by Q2.14 coefficient words"""
+    xr, xi = word_parts(x)
+    cr, ci = word_parts(c)
+    return part_words(round_sat(xr * cr - xi * ci, 14), round_sat(xr * ci + xi * cr, 14))
+
+
+def beamform_exact(X, w):
+    """Beam sum words over the last axis of subband words X and Q2.14 weight words w"""
+    xr, xi = word_parts(X)
+    wr, wi = word_parts(w)
+    real = np.sum(wr * xr - wi * xi, axis=-1)
+    imag = np.sum(wr * xi + wi * xr, axis=-1)
+    return part_words(round_sat(real, 14), round_sat(imag, 14))
+
+
+def cancel_exact(main, aux, v):
+    """Canceller output words: main minus conj(v) aux over the last axis, v in Q4.12"""
+    mr, mi = word_parts(main)
+    ar, ai = word_parts(aux)
+    vr, vi = word_parts(v)
+    real = (mr << 12) - np.sum(vr * ar + vi * ai, axis=-1)
+    imag = (mi << 12) - np.sum(vr * ai - vi * ar, axis=-1)
+    return part_words(round_sat(real, 12), round_sat(imag, 12))
+
+
 def chain(x, t0, w, h, g_a, g_s):
     """Element samples to user beam samples with the canceller idle"""
     X, m0 = analysis(x, t0, h, g_a)

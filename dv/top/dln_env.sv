@@ -4,6 +4,19 @@ package dln_env_pkg;
   import dln_pkg::*;
   import dln_tb_pkg::*;
   import dln_ref_pkg::*;
+  import dln_tap_pkg::*;
+
+  // Outcome of an exact stage check
+  typedef struct {
+    int compared;
+    int mismatches;
+    int unmatched;
+    int zeros;
+    int clipped;
+    int ties;
+  } dln_exact_result_t;
+
+  typedef logic [MAX_BEAM-1:0][N_LANE-1:0][31:0] dln_beam_words_t;
 
   // Outcome of the block check on one beam
   typedef struct {
@@ -31,6 +44,11 @@ package dln_env_pkg;
     dln_beam_model beams;
     dln_ref_model model;
     longint reset_release_cycle;
+
+    // Expected beamformer outputs of the tapped slots, for the canceller check
+    dln_beam_words_t comb_expected[longint];
+    longint unsigned clip_cycle[$];
+    bit [MAX_BEAM-1:0] clip_beams[$];
 
     local bit release_armed;
     local longint armed_pulse_cycle;
@@ -511,6 +529,171 @@ package dln_env_pkg;
           if (latency > highest) highest = latency;
         end
       end
+    endfunction
+
+    // Exact stage checks -------------------------------------------------------------------
+
+    function void tap_clear();
+      dln_tap_pkg::clear();
+      comb_expected.delete();
+      clip_cycle.delete();
+      clip_beams.delete();
+    endfunction
+
+    // One key per sample time of a generation
+    static function longint slot_key(dln_tap_slot_t at);
+      return {at.gen, 60'(at.tag + 64'(at.slot))};
+    endfunction
+
+    // Report the first few mismatches of a stage as cases
+    static function void exact_mismatch(int count, string what);
+      if (count <= 8) dln_report::error(what);
+    endfunction
+
+    // Every tapped ingress sample against the calibration formula and the lane stimulus
+    function void check_ingress_exact(output dln_exact_result_t result);
+      result = '{default: 0};
+      model.advance(sys.cycle);
+      foreach (element_log[i]) begin
+        int generation = model.generation_of(element_log[i].at.gen);
+        longint sample_time = longint'(element_log[i].at.tag) + longint'(element_log[i].at.slot);
+        for (int e = 0; e < n_elem; e++) begin
+          bit [31:0] x;
+          bit [31:0] c;
+          bit [31:0] expected = 0;
+          bit [31:0] seen = element_log[i].data[e];
+          bit clip = 0;
+          bit tie = 0;
+          if (model.element_input(e, generation, sample_time, x, c))
+            expected = dln_ref_model::calibrate(x, c, clip, tie);
+          else result.zeros++;
+          result.compared++;
+          result.clipped += clip;
+          result.ties += tie;
+          if (seen != expected) begin
+            result.mismatches++;
+            exact_mismatch(result.mismatches, $sformatf(
+                           "ingress element %0d time %0d: sample %08h, coefficient %08h, expected %08h, seen %08h",
+                           e,
+                           sample_time,
+                           x,
+                           c,
+                           expected,
+                           seen
+                           ));
+          end
+        end
+      end
+      dln_report::checks++;
+    endfunction
+
+    // Every tapped beamformer output slot against the beam sums of its tapped input slot
+    function void check_comb_exact(output dln_exact_result_t result);
+      int input_of[longint];
+      result = '{default: 0};
+      model.advance(sys.cycle);
+      comb_expected.delete();
+      clip_cycle.delete();
+      clip_beams.delete();
+      foreach (subband_log[i]) input_of[slot_key(subband_log[i].at)] = i;
+      foreach (comb_log[i]) begin
+        dln_tap_slot_t at = comb_log[i].at;
+        longint key = slot_key(at);
+        int generation = model.generation_of(at.gen);
+        dln_beam_words_t expected = '0;
+        bit [MAX_BEAM-1:0] clipped = '0;
+        if (!input_of.exists(key)) begin
+          result.unmatched++;
+          continue;
+        end
+        for (int l = 0; l < N_LANE; l++) begin
+          bit [31:0] subband[MAX_ELEM];
+          foreach (subband[e])
+          subband[e] = (e < n_elem) ? subband_log[input_of[key]].data[e][l] : 0;
+          for (int b = 0; b < n_user + n_aux; b++) begin
+            bit clip;
+            bit tie;
+            bit [31:0] seen = comb_log[i].data[b][l];
+            expected[b][l] =
+                model.comb_sample(b, generation, at.tag, int'(at.slot), l, subband, clip, tie);
+            result.compared++;
+            result.clipped += clip;
+            result.ties += tie;
+            if (expected[b][l] == 0) result.zeros++;
+            clipped[b] |= clip;
+            if (seen != expected[b][l]) begin
+              result.mismatches++;
+              exact_mismatch(result.mismatches, $sformatf(
+                             "beamformer beam %0d frame %0d slot %0d lane %0d (subband %0d): expected %08h, seen %08h",
+                             b,
+                             at.tag,
+                             at.slot,
+                             l,
+                             dln_ref_model::subband_of(
+                                 int'(at.slot), l
+                             ),
+                             expected[b][l],
+                             seen
+                             ));
+            end
+          end
+        end
+        comb_expected[key] = expected;
+        clip_cycle.push_back(at.cycle);
+        clip_beams.push_back(clipped);
+      end
+      dln_report::checks++;
+    endfunction
+
+    // Tapped canceller outputs of the beams in bypass against the canceller formula with zero
+    // weights, on the expected beamformer outputs
+    function void check_canc_exact(bit [MAX_USER-1:0] bypass, output dln_exact_result_t result);
+      bit [31:0] zero_weight[MAX_AUX];
+      result = '{default: 0};
+      foreach (zero_weight[a]) zero_weight[a] = 0;
+      foreach (canc_log[i]) begin
+        longint key = slot_key(canc_log[i].at);
+        dln_beam_words_t beams;
+        if (!comb_expected.exists(key)) begin
+          result.unmatched++;
+          continue;
+        end
+        beams = comb_expected[key];
+        for (int u = 0; u < n_user; u++) begin
+          if (!bypass[u]) continue;
+          for (int l = 0; l < N_LANE; l++) begin
+            bit [31:0] aux[MAX_AUX];
+            bit [31:0] expected;
+            bit [31:0] seen = canc_log[i].data[u][l];
+            bit clip;
+            foreach (aux[a]) aux[a] = (a < n_aux) ? beams[n_user+a][l] : 0;
+            expected = dln_ref_model::cancel_sample(beams[u][l], aux, zero_weight, clip);
+            result.compared++;
+            result.clipped += clip;
+            if (seen != expected) begin
+              result.mismatches++;
+              exact_mismatch(result.mismatches, $sformatf(
+                             "canceller beam %0d frame %0d slot %0d lane %0d: expected %08h, seen %08h",
+                             u,
+                             canc_log[i].at.tag,
+                             canc_log[i].at.slot,
+                             l,
+                             expected,
+                             seen
+                             ));
+            end
+          end
+        end
+      end
+      dln_report::checks++;
+    endfunction
+
+    // Expected beamformer saturations of a beam in tapped slots from one cycle to another
+    function int comb_clips(int beam, longint unsigned from_cycle, longint unsigned to_cycle);
+      int count = 0;
+      foreach (clip_cycle[i])
+      if (clip_beams[i][beam] && clip_cycle[i] >= from_cycle && clip_cycle[i] < to_cycle) count++;
+      return count;
     endfunction
 
     // Horizon for the block check: blocks whose samples were popped long enough ago

@@ -8,6 +8,11 @@ package dln_ref_pkg;
   localparam longint TIME_FIRST = -64'sh7FFF_FFFF_FFFF_FFFF;
   localparam int unsigned HISTORY_FRAMES = 15;
 
+  // A switch shows in the registers from the cycle after it, and at the latest one cycle later
+  localparam int unsigned SHOW_FIRST = 1;
+  localparam int unsigned SHOW_LAST = 2;
+  localparam bit [31:0] INGRESS_TARGETS = (32'd1 << TGT_CAL) | (32'd1 << TGT_MASK);
+
   // What the delivery rules make of an output block
   typedef enum int {
     BLOCK_INVALID,
@@ -36,6 +41,7 @@ package dln_ref_pkg;
     byte unsigned epoch;
     int gen;
     bit [31:0] mask_copy;
+    bit [31:0] applied;
   } dln_entry_t;
 
   // Active user weights from a point of the frame stream onward
@@ -46,6 +52,13 @@ package dln_ref_pkg;
     bit zero;
     bit [31:0] table_words[N_SUB][MAX_ELEM];
   } dln_weight_era_t;
+
+  // Active auxiliary weights from a point of the frame stream onward
+  typedef struct {
+    int gen;
+    longint time_at;
+    bit [31:0] table_words[MAX_AUX][N_SUB][MAX_ELEM];
+  } dln_aux_era_t;
 
   typedef struct {
     int gen;
@@ -91,6 +104,7 @@ package dln_ref_pkg;
     bit cal_bank;
     bit [31:0] mask_active;
     byte unsigned user_epoch[MAX_USER];
+    byte unsigned user_active_epoch[MAX_USER];
     byte unsigned aux_epoch;
     byte unsigned cal_epoch;
     byte unsigned mask_epoch;
@@ -108,9 +122,11 @@ package dln_ref_pkg;
     longint axi_open_from[$];
     longint axi_open_until[$];
     bit [31:0] axi_open_target[$];
+    longint advanced_to;
 
     // History for the expected outputs
     dln_weight_era_t weight_eras[MAX_USER][$];
+    dln_aux_era_t aux_eras[$];
     dln_epoch_era_t epoch_eras[MAX_USER][$];
     dln_ingress_era_t ingress_eras[$];
 
@@ -125,6 +141,7 @@ package dln_ref_pkg;
     // State after reset and the clearing sweep
     function void reset();
       dln_weight_era_t  era;
+      dln_aux_era_t     aux_era;
       dln_epoch_era_t   epoch_era;
       dln_ingress_era_t ingress_era;
       lane_en_reg = (n_elem == 32) ? 32'hFFFF_FFFF : ((32'd1 << n_elem) - 1);
@@ -137,6 +154,7 @@ package dln_ref_pkg;
       for (int b = 0; b < MAX_USER; b++) begin
         user_bank[b]  = 0;
         user_epoch[b] = 0;
+        user_active_epoch[b] = 0;
         for (int k = 0; k < N_SUB; k++)
         for (int e = 0; e < MAX_ELEM; e++) begin
           user_table[b][0][k][e] = 0;
@@ -164,6 +182,7 @@ package dln_ref_pkg;
       running = 0;
       aligning = 0;
       pending.delete();
+      advanced_to = TIME_FIRST;
       axi_open_from.delete();
       axi_open_until.delete();
       axi_open_target.delete();
@@ -183,6 +202,12 @@ package dln_ref_pkg;
         epoch_eras[b].delete();
         epoch_eras[b].push_back(epoch_era);
       end
+      aux_era.gen = 0;
+      aux_era.time_at = TIME_FIRST;
+      for (int a = 0; a < MAX_AUX; a++)
+      for (int k = 0; k < N_SUB; k++) for (int e = 0; e < MAX_ELEM; e++) aux_era.table_words[a][k][e] = 0;
+      aux_eras.delete();
+      aux_eras.push_back(aux_era);
       ingress_era.gen = 0;
       ingress_era.time_at = TIME_FIRST;
       for (int e = 0; e < MAX_ELEM; e++) ingress_era.cal[e] = UNITY_Q14;
@@ -251,7 +276,8 @@ package dln_ref_pkg;
       armed_lane_en = lane_en_reg & elem_mask();
     endfunction
 
-    // Release two cycles after the last enabled lane accepted its marked beat
+    // Release two cycles after the last enabled lane accepted its marked beat. Entries kept at
+    // the pulse stay pending, because they complete on their own frames, still in the pipeline.
     function void release_lanes(longint cycle, longint mark_index[MAX_ELEM], int last_lane);
       dln_timeline_t timeline;
       advance(cycle);
@@ -267,13 +293,6 @@ package dln_ref_pkg;
       timeline.next_release_cycle = TIME_NONE;
       if (timelines.size() > 0) timelines[$].next_release_cycle = cycle;
       timelines.push_back(timeline);
-      for (int i = pending.size() - 1; i >= 0; i--) begin
-        if (pending[i].gen != gen) begin
-          pending.delete(i);
-          sync_code = CODE_SYNC_CANCEL;
-          irq_status[IRQ_SYNC_CANCEL] = 1'b1;
-        end
-      end
       running  = 1;
       aligning = 0;
     endfunction
@@ -299,6 +318,150 @@ package dln_ref_pkg;
       return targets;
     endfunction
 
+    // Switch timing ------------------------------------------------------------------------
+
+    // Cycles from the pop of a frame's first sample to the frame's arrival at the snapshot unit,
+    // which the specification gives as 289 and 291 cycles from a switch at T to frame T + 240
+    function int beamformer_exit();
+      return (n_elem == 32) ? 51 : 49;
+    endfunction
+
+    // Cycle in which sample T of the entry's own timeline is popped
+    function longint entry_cycle(dln_entry_t entry);
+      int index = timeline_index(entry.gen);
+      return timelines[index].release_cycle + (entry.time_at - timelines[index].sync_time);
+    endfunction
+
+    // Cycles from which the switch of a group of targets can show and from which it must. The
+    // calibration bank and the mask switch on the pop of sample T. A weight target switches
+    // when slot 0 of frame T reaches the beamformer, after the pop of the frame's last sample
+    // and before the frame reaches the snapshot unit.
+    function void show_window(dln_entry_t entry, bit ingress, output longint first,
+                              output longint settled);
+      longint popped = entry_cycle(entry);
+      if (ingress) begin
+        first   = popped + SHOW_FIRST;
+        settled = popped + SHOW_LAST + 1;
+      end else begin
+        first   = popped + HOP + SHOW_FIRST;
+        settled = popped + beamformer_exit() - 1 + SHOW_LAST + 1;
+      end
+    endfunction
+
+    // Targets of an entry that have not switched yet, calibration and mask (group 0) or weights
+    function bit [31:0] waiting_group(dln_entry_t entry, int group);
+      return entry.targets & ~entry.applied & (group == 0 ? INGRESS_TARGETS : ~INGRESS_TARGETS);
+    endfunction
+
+    // The same for the retirement of a whole entry, which clears its PENDING bits
+    function void retire_window(dln_entry_t entry, output longint first, output longint settled);
+      bit [31:0] weights = entry.targets & ~INGRESS_TARGETS;
+      show_window(entry, weights == 0, first, settled);
+    endfunction
+
+    // Targets whose switch may or may not show in a cycle
+    function bit [31:0] unsettled_switches(longint cycle);
+      bit [31:0] targets = 0;
+      foreach (pending[i]) begin
+        for (int group = 0; group < 2; group++) begin
+          bit [31:0] members = waiting_group(pending[i], group);
+          longint first;
+          longint settled;
+          if (members == 0) continue;
+          show_window(pending[i], group == 0, first, settled);
+          if (cycle >= first && cycle < settled) targets |= members;
+        end
+      end
+      return targets;
+    endfunction
+
+    // Targets whose PENDING bit may or may not have cleared in a cycle
+    function bit [31:0] unsettled_pending(longint cycle);
+      bit [31:0] targets = 0;
+      foreach (pending[i]) begin
+        longint first;
+        longint settled;
+        retire_window(pending[i], first, settled);
+        if (cycle >= first && cycle < settled) targets |= pending[i].targets;
+      end
+      return targets;
+    endfunction
+
+    // First cycle in which a switch of the entries naming any of the targets can show, and the
+    // cycle from which all of them have retired. Both are TIME_NONE and TIME_FIRST if no such
+    // entry is pending.
+    function void switch_window(bit [31:0] targets, output longint first, output longint settled);
+      first   = TIME_NONE;
+      settled = TIME_FIRST;
+      foreach (pending[i]) begin
+        longint group_first;
+        longint group_settled;
+        if ((pending[i].targets & targets) == 0) continue;
+        for (int group = 0; group < 2; group++) begin
+          bit [31:0] members = waiting_group(pending[i], group);
+          if (members == 0) continue;
+          show_window(pending[i], group == 0, group_first, group_settled);
+          if (group_first < first) first = group_first;
+        end
+        retire_window(pending[i], group_first, group_settled);
+        if (group_settled > settled) settled = group_settled;
+      end
+    endfunction
+
+    // Report a request whose outcome depends on a switch that the specification does not fix
+    // to the cycle
+    local function void judge_open(string what, longint cycle, bit [31:0] targets);
+      bit [31:0] open = targets & unsettled_pending(cycle);
+      if (open != 0)
+        dln_report::error($sformatf(
+                          "%s in cycle %0d meets the retirement of pending targets 0x%03h, whose cycle the specification leaves open",
+                          what,
+                          cycle,
+                          open
+                          ));
+    endfunction
+
+    // Expected value of a commit register in a cycle, with the bits that may still be changing
+    function void register_view(bit [11:0] addr, longint cycle, output bit [31:0] expected,
+                                output bit [31:0] unsure);
+      bit [31:0] open;
+      if (cycle < advanced_to)
+        dln_report::error($sformatf(
+                          "register view asked for cycle %0d after the model advanced to %0d",
+                          cycle,
+                          advanced_to
+                          ));
+      advance(cycle);
+      open = unsettled_switches(cycle);
+      expected = 0;
+      unsure = 0;
+      case (addr)
+        REG_PENDING: begin
+          expected = pending_targets();
+          unsure   = unsettled_pending(cycle);
+        end
+        REG_EPOCH_USER: begin
+          for (int b = 0; b < n_user; b++) begin
+            expected[8*b+:8] = user_active_epoch[b];
+            if (open[b]) unsure[8*b+:8] = 8'hFF;
+          end
+        end
+        REG_EPOCH_OTHER: begin
+          expected = {8'h00, mask_epoch, cal_epoch, aux_epoch};
+          if (open[TGT_AUX]) unsure[7:0] = 8'hFF;
+          if (open[TGT_CAL]) unsure[15:8] = 8'hFF;
+          if (open[TGT_MASK]) unsure[23:16] = 8'hFF;
+        end
+        REG_MASK_ACTIVE: begin
+          expected = mask_active;
+          if (open[TGT_MASK]) unsure = elem_mask();
+        end
+        default: dln_report::error($sformatf("no register view of 0x%03h", addr));
+      endcase
+    endfunction
+
+    // Requests -----------------------------------------------------------------------------
+
     // Code of a COMMIT write that completes in a cycle; an accepted request becomes pending
     function bit [3:0] commit(longint cycle, bit [31:0] word, longint commit_time);
       bit [31:0] targets = word & target_mask();
@@ -310,9 +473,12 @@ package dln_ref_pkg;
       else if (targets == 0) code = CODE_NO_TARGET;
       else if (commit_time[3:0] != 0) code = CODE_UNALIGNED;
       else if (commit_time < time_at(cycle) + COMMIT_MIN_LEAD) code = CODE_LATE;
-      else if ((targets & pending_targets()) != 0) code = CODE_PENDING;
-      else if ((targets & open_targets(cycle)) != 0) code = CODE_AXI_OPEN;
-      else code = CODE_OK;
+      else begin
+        judge_open("COMMIT", cycle, targets);
+        if ((targets & pending_targets()) != 0) code = CODE_PENDING;
+        else if ((targets & open_targets(cycle)) != 0) code = CODE_AXI_OPEN;
+        else code = CODE_OK;
+      end
       commit_code = code;
       if (code != CODE_OK) begin
         irq_status[IRQ_COMMIT_ERR] = 1'b1;
@@ -323,19 +489,22 @@ package dln_ref_pkg;
       entry.epoch = word[EPOCH_LSB+:8];
       entry.gen = gen;
       entry.mask_copy = mask_shadow & elem_mask();
+      entry.applied = 0;
       pending.push_back(entry);
       return code;
     endfunction
 
+    // An entry whose T its own time base has reached stays, even across a re-sync
     function bit [3:0] cancel(longint cycle, bit [31:0] word);
       bit [31:0] targets = word & target_mask();
       bit any = 0;
       bit late = 0;
       advance(cycle);
+      judge_open("CANCEL", cycle, targets);
       for (int i = pending.size() - 1; i >= 0; i--) begin
         if ((pending[i].targets & targets) == 0) continue;
         any = 1;
-        if (running_at(cycle) && time_at(cycle) >= pending[i].time_at) late = 1;
+        if (entry_cycle(pending[i]) <= cycle) late = 1;
         else pending.delete(i);
       end
       cancel_code = !any ? CODE_CANCEL_NONE : (late ? CODE_CANCEL_LATE : CODE_CANCEL_OK);
@@ -343,18 +512,39 @@ package dln_ref_pkg;
       return cancel_code;
     endfunction
 
-    // Apply, earliest first, every entry whose time was popped by this cycle
+    // Apply, earliest first, every group of targets whose switch must show by this cycle, and
+    // retire the entries whose targets have all switched
     function void advance(longint cycle);
+      if (cycle > advanced_to) advanced_to = cycle;
       if (!has_timeline()) return;
       forever begin
         int next = -1;
+        bit next_ingress = 0;
+        longint next_settled = TIME_NONE;
         for (int i = 0; i < pending.size(); i++) begin
-          if (pending[i].gen != gen || cycle_of(pending[i].time_at) > cycle) continue;
-          if (next < 0 || pending[i].time_at < pending[next].time_at) next = i;
+          for (int group = 0; group < 2; group++) begin
+            bit [31:0] members = waiting_group(pending[i], group);
+            longint first;
+            longint settled;
+            if (members == 0) continue;
+            show_window(pending[i], group == 0, first, settled);
+            if (settled > cycle) continue;
+            if (next < 0 || settled < next_settled ||
+                (settled == next_settled && pending[i].time_at < pending[next].time_at)) begin
+              next = i;
+              next_ingress = group == 0;
+              next_settled = settled;
+            end
+          end
         end
         if (next < 0) break;
-        apply(pending[next]);
-        pending.delete(next);
+        begin
+          dln_entry_t part = pending[next];
+          part.targets = waiting_group(pending[next], next_ingress ? 0 : 1);
+          apply(part);
+          pending[next].applied |= part.targets;
+        end
+        if (pending[next].applied == pending[next].targets) pending.delete(next);
       end
     endfunction
 
@@ -377,13 +567,22 @@ package dln_ref_pkg;
         ingress_eras.push_back(era);
       end
       if (entry.targets[TGT_AUX]) begin
+        dln_aux_era_t era;
         aux_bank  = !aux_bank;
         aux_epoch = entry.epoch;
+        era.gen = entry.gen;
+        era.time_at = entry.time_at;
+        for (int a = 0; a < MAX_AUX; a++)
+        for (int k = 0; k < N_SUB; k++)
+        for (int e = 0; e < MAX_ELEM; e++)
+          era.table_words[a][k][e] = (a < n_aux && e < n_elem) ? aux_table[a][aux_bank][k][e] : 0;
+        aux_eras.push_back(era);
       end
       for (int b = 0; b < n_user; b++) begin
         if (entry.targets[b]) begin
           dln_weight_era_t era;
           user_bank[b] = !user_bank[b];
+          user_active_epoch[b] = entry.epoch;
           era.gen = entry.gen;
           era.time_at = entry.time_at;
           era.flat = 1;
@@ -439,6 +638,7 @@ package dln_ref_pkg;
       if (first == 0 || last == 0) return AXI_RESP_DECERR;
       if ((addr >> 12) != (last_byte >> 12)) return AXI_RESP_SLVERR;
       if (burst != AXI_BURST_INCR || size != 3'd4 || addr[3:0] != 0) return AXI_RESP_SLVERR;
+      judge_open("write address", cycle, first);
       if ((first & pending_targets()) != 0) return AXI_RESP_SLVERR;
       if (!strobes_full) return AXI_RESP_SLVERR;
       return AXI_RESP_OKAY;
@@ -556,16 +756,16 @@ package dln_ref_pkg;
       end
     endfunction
 
-    // Calibrated, masked sample of one element; zero for a gap, a disabled lane or after a pulse
-    function bit [31:0] element_sample(int elem, int generation, longint sample_time);
+    // Lane sample and calibration coefficient of one element; low where the sample is zero
+    // (a gap, a disabled or masked lane, or after a pulse)
+    function bit element_input(int elem, int generation, longint sample_time, output bit [31:0] x,
+                               output bit [31:0] c);
       int index = timeline_index(generation);
       dln_timeline_t timeline;
       dln_ingress_era_t era;
       longint link_index;
-      bit [31:0] x;
-      bit [31:0] c;
-      longint re;
-      longint im;
+      x = 0;
+      c = 0;
       if (index < 0) return 0;
       timeline = timelines[index];
       if (sample_time < timeline.sync_time || sample_time >= timeline.end_time) return 0;
@@ -576,11 +776,116 @@ package dln_ref_pkg;
       if (!lanes.accepted(elem, link_index)) return 0;
       era = ingress_eras[ingress_era_at(generation, sample_time)];
       if (era.mask[elem]) return 0;
-      x  = lanes.samples[elem][link_index];
-      c  = era.cal[elem];
-      re = longint'(cpx_re(x)) * cpx_re(c) - longint'(cpx_im(x)) * cpx_im(c);
-      im = longint'(cpx_re(x)) * cpx_im(c) + longint'(cpx_im(x)) * cpx_re(c);
-      return cpx_pack(int'(sat16((re + 8192) >>> 14)), int'(sat16((im + 8192) >>> 14)));
+      x = lanes.samples[elem][link_index];
+      c = era.cal[elem];
+      return 1;
+    endfunction
+
+    // Round a part half up at 2^-shift and clip it to 16 bits
+    static function int round_part(longint value, int shift, output bit clip, output bit tie);
+      longint half = longint'(1) <<< (shift - 1);
+      longint rounded = (value + half) >>> shift;
+      tie  = (value & ((half <<< 1) - 1)) == half;
+      clip = rounded > 32767 || rounded < -32768;
+      return int'(sat16(rounded));
+    endfunction
+
+    // Calibration multiply of one sample by a Q2.14 coefficient
+    static function bit [31:0] calibrate(bit [31:0] x, bit [31:0] c, output bit clip,
+                                         output bit tie);
+      longint re = longint'(cpx_re(x)) * cpx_re(c) - longint'(cpx_im(x)) * cpx_im(c);
+      longint im = longint'(cpx_re(x)) * cpx_im(c) + longint'(cpx_im(x)) * cpx_re(c);
+      bit clip_re;
+      bit clip_im;
+      bit tie_re;
+      bit tie_im;
+      int part_re = round_part(re, 14, clip_re, tie_re);
+      int part_im = round_part(im, 14, clip_im, tie_im);
+      clip = clip_re || clip_im;
+      tie  = tie_re || tie_im;
+      return cpx_pack(part_re, part_im);
+    endfunction
+
+    // Calibrated, masked sample of one element
+    function bit [31:0] element_sample(int elem, int generation, longint sample_time);
+      bit [31:0] x;
+      bit [31:0] c;
+      bit clip;
+      bit tie;
+      if (!element_input(elem, generation, sample_time, x, c)) return 0;
+      return calibrate(x, c, clip, tie);
+    endfunction
+
+    // Exact stages ------------------------------------------------------------------------
+
+    // Full generation of a frame that carries the low four bits of it
+    function int generation_of(bit [3:0] gen_bits);
+      for (int i = timelines.size() - 1; i >= 0; i--)
+      if (4'(timelines[i].gen) == gen_bits) return timelines[i].gen;
+      return int'(gen_bits);
+    endfunction
+
+    // Natural subband index of a lane in a slot
+    static function int subband_of(int slot, int lane);
+      bit [3:0] s = 4'(slot);
+      return 16 * lane + int'({s[0], s[1], s[2], s[3]});
+    endfunction
+
+    function int aux_era_at(int generation, longint tag);
+      for (int i = aux_eras.size() - 1; i >= 0; i--)
+      if (not_after(aux_eras[i].gen, aux_eras[i].time_at, generation, tag)) return i;
+      return 0;
+    endfunction
+
+    // Beamformer output of one beam and lane in a slot of a frame, from the subband samples of
+    // every element
+    function bit [31:0] comb_sample(int beam, int generation, longint tag, int slot, int lane,
+                                    bit [31:0] subband[MAX_ELEM], output bit clip, output bit tie);
+      int k = subband_of(slot, lane);
+      longint re = 0;
+      longint im = 0;
+      bit clip_re;
+      bit clip_im;
+      bit tie_re;
+      bit tie_im;
+      int part_re;
+      int part_im;
+      int era = (beam < n_user) ? weight_era_at(beam, generation, tag) : aux_era_at(generation, tag);
+      for (int e = 0; e < n_elem; e++) begin
+        bit [31:0] w = (beam < n_user) ? weight_eras[beam][era].table_words[k][e] :
+            aux_eras[era].table_words[beam-n_user][k][e];
+        re += longint'(cpx_re(w)) * cpx_re(subband[e]) - longint'(cpx_im(w)) * cpx_im(subband[e]);
+        im += longint'(cpx_re(w)) * cpx_im(subband[e]) + longint'(cpx_im(w)) * cpx_re(subband[e]);
+      end
+      part_re = round_part(re, 14, clip_re, tie_re);
+      part_im = round_part(im, 14, clip_im, tie_im);
+      clip = clip_re || clip_im;
+      tie  = tie_re || tie_im;
+      return cpx_pack(part_re, part_im);
+    endfunction
+
+    // Canceller output of one user beam and lane: main minus the conjugated Q4.12 weights
+    // applied to the auxiliary beams
+    static function bit [31:0] cancel_sample(bit [31:0] main, bit [31:0] aux[MAX_AUX],
+                                             bit [31:0] weight[MAX_AUX], output bit clip);
+      longint re = longint'(cpx_re(main)) <<< 12;
+      longint im = longint'(cpx_im(main)) <<< 12;
+      bit clip_re;
+      bit clip_im;
+      bit tie_re;
+      bit tie_im;
+      int part_re;
+      int part_im;
+      for (int a = 0; a < MAX_AUX; a++) begin
+        longint vr = cpx_re(weight[a]);
+        longint vi = cpx_im(weight[a]);
+        re -= vr * cpx_re(aux[a]) + vi * cpx_im(aux[a]);
+        im -= vr * cpx_im(aux[a]) - vi * cpx_re(aux[a]);
+      end
+      part_re = round_part(re, 12, clip_re, tie_re);
+      part_im = round_part(im, 12, clip_im, tie_im);
+      clip = clip_re || clip_im;
+      return cpx_pack(part_re, part_im);
     endfunction
 
     // Expected beam output where the block uses one flat weight table; usable is low otherwise

@@ -144,12 +144,9 @@ class adp_sat_count extends adp_base;
   endtask
 
   // Switch the beam's weights at a frame (the first one far enough ahead for a negative
-  // time) and wait until the commit has applied
+  // time) and wait until the commit has retired
   task switch_gain(real gain, inout longint switch_time, input byte unsigned epoch,
                    input int aux_clip = -1);
-    bit found;
-    longint seen;
-    bit [31:0] value;
     bit [31:0] targets = 32'(1) << beam;
     load_run(1, beam, 0, gain);
 
@@ -162,9 +159,7 @@ class adp_sat_count extends adp_base;
     end
     if (switch_time < 0) switch_time = env.commit_time(256);
     env.commit_ok(targets, switch_time, epoch);
-    env.wait_time(switch_time);
-    poll_reg(REG_PENDING, 32'hFFFF_FFFF, 32'h0, 100, found, seen, value);
-    void'(dln_report::check(found, "the gain switch stayed pending"));
+    check_switch(targets, "gain switch");
   endtask
 
   task read_all(bit [11:0] base, int count, string what, bit [31:0] expected);

@@ -79,9 +79,9 @@ class ctl_axi_open extends ctl_base;
     last_time = env.commit_time(256);
     env.commit_ok(32'h2, last_time, 8'd3);
 
-    // Hold the auxiliary set, then the calibration bank, open
+    // Hold the auxiliary set, then the calibration bank, open, once beam 1 has switched
+    check_switch(32'h2, "commit of the slow burst's table");
     dln_report::note("ctl_axi_open: auxiliary set open");
-    env.wait_time(last_time + 64);
     burst_with_commits("auxiliary", AXI_AUX_BASE + 17'(AXI_REGION_BYTES), 32'd1 << TGT_AUX, 3, 0,
                        8'd4);
     dln_report::note("ctl_axi_open: calibration open");

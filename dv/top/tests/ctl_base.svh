@@ -28,16 +28,12 @@ virtual class ctl_base extends dp_base;
     commit_settled(env.all_user_targets(), 8'd1);
   endtask
 
-  // Commit shortly ahead and wait until nothing is pending, so that the shadows can be loaded
+  // Commit shortly ahead and check the commit registers on both sides of the switch, so that
+  // the shadows can be loaded after it
   task commit_settled(bit [31:0] targets, byte unsigned epoch);
-    bit found;
-    longint seen;
-    bit [31:0] value;
     longint commit_time = env.commit_time(128);
     env.commit_ok(targets, commit_time, epoch);
-    env.wait_time(commit_time);
-    poll_reg(REG_PENDING, 32'hFFFF_FFFF, 32'h0, 100, found, seen, value);
-    void'(dln_report::check(found, $sformatf("PENDING still 0x%03h after T", value)));
+    check_switch(targets, $sformatf("commit of 0x%03h at %0d", targets, commit_time));
   endtask
 
   task read_state(output ctl_state_t state);
@@ -59,30 +55,9 @@ virtual class ctl_base extends dp_base;
     dln_report::check_eq(now.mask_active, earlier.mask_active, {what, ": MASK_ACTIVE"});
   endtask
 
-  // ACTIVE_EPOCH of a user beam: the epoch of the last applied commit that named the beam
-  function byte unsigned user_epoch_reg(int beam);
-    dln_weight_era_t last;
-    if (env.model.weight_eras[beam].size() < 2) return 0;
-    last = env.model.weight_eras[beam][$];
-    for (int i = env.model.epoch_eras[beam].size() - 1; i >= 0; i--) begin
-      if (env.model.epoch_eras[beam][i].gen == last.gen &&
-          env.model.epoch_eras[beam][i].time_at == last.time_at)
-        return env.model.epoch_eras[beam][i].epoch;
-    end
-    return 0;
-  endfunction
-
-  // Compare the epoch registers with the model, well after every applied commit time
   task check_epoch_regs(string what);
-    bit [31:0] value;
-    bit [31:0] expected = 0;
-    env.model.advance(longint'(env.cycle()));
-    for (int b = 0; b < env.n_user; b++) expected[8*b+:8] = user_epoch_reg(b);
-    env.read_reg(REG_EPOCH_USER, value);
-    dln_report::check_eq(value, expected, {what, ": EPOCH_USER"});
-    expected = {8'h00, env.model.mask_epoch, env.model.cal_epoch, env.model.aux_epoch};
-    env.read_reg(REG_EPOCH_OTHER, value);
-    dln_report::check_eq(value, expected, {what, ": EPOCH_OTHER"});
+    expect_commit_reg(REG_EPOCH_USER, {what, ": EPOCH_USER"});
+    expect_commit_reg(REG_EPOCH_OTHER, {what, ": EPOCH_OTHER"});
   endtask
 
   task expect_reg(bit [11:0] addr, bit [31:0] expected, string what);

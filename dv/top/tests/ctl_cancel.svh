@@ -1,28 +1,30 @@
 // Cancels of multi-target commits, before and after T
 
 class ctl_cancel extends ctl_base;
-  // Cancel one target of an entry so that the write completes at T + 4, while its weights
-  // cannot have applied yet (frame T ends at T + 15); the entry must stay and apply whole
+  // Cancel one target of an entry so that the write completes at T + 4, before frame T can
+  // have reached the beamformer. T is reached, so the entry must stay and apply whole.
   task late_cancel(bit [31:0] named, bit [31:0] entry, longint commit_time, string what);
     bit [3:0] code;
+    bit [3:0] expected;
     bit slverr;
     longint done_time;
-    bit [31:0] value;
     timed_cancel(named, env.model.cycle_of(commit_time + 4), code, slverr, done_time);
-    env.read_reg(REG_PENDING, value);
+    expected = env.model.cancel(longint'(env.apb.done_cycle), named);
+    expect_commit_reg(REG_PENDING, {"PENDING right after the cancel of ", what});
     dln_report::note(
         $sformatf(
         "cancel %s completed at TIME %0d, T = %0d: code %0d", what, done_time, commit_time, code));
-    if (done_time >= commit_time && done_time <= commit_time + 8) begin
-      dln_report::check_eq(code, CODE_CANCEL_LATE, {"code of the cancel of ", what, " after T"});
-      dln_report::check_eq(slverr, 1, {"PSLVERR of the cancel of ", what, " after T"});
-      dln_report::check_eq(value, entry, {"PENDING right after the cancel of ", what});
-    end else begin
-      dln_report::error($sformatf(
-                        "cancel of %s completed at TIME %0d, outside T to T + 8", what, done_time));
-    end
-    env.model.advance(longint'(env.apb.done_cycle));
+    void'(dln_report::check(
+        done_time >= commit_time && done_time <= commit_time + 8,
+        $sformatf(
+            "cancel of %s completed at TIME %0d, outside T to T + 8", what, done_time)
+    ));
+    dln_report::check_eq(code, expected, {"code of the cancel of ", what, " after T"});
+    dln_report::check_eq(slverr, expected != CODE_CANCEL_OK, {
+                         "PSLVERR of the cancel of ", what, " after T"});
+    dln_report::check_eq(expected, CODE_CANCEL_LATE, {"model code of the cancel of ", what});
     expect_irq(32'(1) << IRQ_CANCEL_ERR, {"cancel of ", what, " after T"});
+    check_switch(entry, {"entry after the cancel of ", what});
   endtask
 
   virtual task run();

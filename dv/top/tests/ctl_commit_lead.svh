@@ -45,6 +45,7 @@ class ctl_commit_lead extends ctl_base;
     dln_report::note("ctl_commit_lead: T = TIME + 64");
     commit_at_lead(32'h2, COMMIT_MIN_LEAD, 8'd2, hit);
     void'(dln_report::check(hit, "no COMMIT write completed with T = TIME + 64"));
+    if (hit) check_switch(32'h2, "commit at T = TIME + 64");
 
     // Commit with T = TIME + 63, refused
     dln_report::note("ctl_commit_lead: T = TIME + 63");

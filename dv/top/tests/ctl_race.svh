@@ -139,7 +139,7 @@ class ctl_race extends ctl_base;
                      ));
     dln_report::check_eq(resp, expected_resp, {label, ": BRESP"});
     check_request(label, expected_code, slverr, 1);
-    expect_reg(REG_PENDING, env.model.pending_targets(), {label, ": PENDING"});
+    expect_commit_reg(REG_PENDING, {label, ": PENDING"});
     expect_reg(REG_AXI_OPEN, 0, {label, ": AXI_OPEN after the response"});
     check_axi_err(label, expected_resp != AXI_RESP_OKAY);
     env.wait_time(commit_time + 640);
@@ -224,45 +224,34 @@ class ctl_race extends ctl_base;
                      ));
     dln_report::check_eq(resp, expected_resp, {label, ": BRESP"});
     check_request(label, expected_code, slverr, 0);
-    expect_reg(REG_PENDING, env.model.pending_targets(), {label, ": PENDING"});
+    expect_commit_reg(REG_PENDING, {label, ": PENDING"});
     check_axi_err(label, expected_resp != AXI_RESP_OKAY);
   endtask
 
-  // CANCEL completes offset samples from T of an entry
+  // CANCEL completes offset samples from T of an entry. At T the entry stays, because T is
+  // reached, and it is still pending, because frame T has not reached the beamformer yet.
   task cancel_at(bit [31:0] targets, bit [31:0] named, int offset, byte unsigned epoch);
     string label = $sformatf(
         "cancel at T %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset
     );
     bit [3:0] expected_code;
-    bit [31:0] expected_pending;
     bit slverr;
     longint commit_time = env.commit_time(600);
     longint done_cycle;
     longint done_time;
-    bit [31:0] value;
     dln_report::note({"ctl_race: ", label});
     env.commit_ok(targets, commit_time, epoch);
     request_at(REG_CANCEL, named, env.model.cycle_of(commit_time + offset), slverr);
     done_cycle = longint'(env.apb.done_cycle);
-    env.read_reg(REG_PENDING, value);
     done_time = env.model.time_at(done_cycle);
     dln_report::check_eq(done_time - commit_time, offset, {label, ": TIME - T at the completion"});
-    if (done_time < commit_time) begin
-      expected_code = env.model.cancel(done_cycle, named);
-      expected_pending = env.model.pending_targets();
-    end else begin
-      // The model applies an entry when TIME reaches T, but its beam switches only when frame T
-      // reaches the beamformer, so the entry is still pending here and the cancel is late
-      expected_code = CODE_CANCEL_LATE;
-      expected_pending = targets;
-      env.model.cancel_code = CODE_CANCEL_LATE;
-      env.model.irq_status[IRQ_CANCEL_ERR] = 1'b1;
-      env.model.advance(done_cycle);
-    end
-    dln_report::check_eq(value, expected_pending, {label, ": PENDING right after the cancel"});
+    expected_code = env.model.cancel(done_cycle, named);
+    expect_commit_reg(REG_PENDING, {label, ": PENDING right after the cancel"});
     check_request(label, expected_code, slverr, 0);
-    env.wait_time(commit_time + 640);
-    expect_reg(REG_PENDING, 0, {label, ": PENDING after T"});
+    if (env.model.pending_targets() != 0) begin
+      wait_settled(targets);
+      expect_commit_regs({label, ": once the entry has retired"});
+    end
   endtask
 
   // Entries of beam 1 and of the auxiliary set that switch on one frame, in either order
@@ -282,8 +271,7 @@ class ctl_race extends ctl_base;
       env.commit_ok(32'h2, commit_time, beam_epoch);
     end
     expect_reg(REG_PENDING, 32'h2 | aux_target, {label, ": PENDING"});
-    env.wait_time(commit_time + 640);
-    expect_reg(REG_PENDING, 0, {label, ": PENDING after T"});
+    check_switch(32'h2 | aux_target, label);
   endtask
 
   // Blocks from T on carry the beam's own epoch on beam 1 and the auxiliary epoch on beam 0
@@ -365,9 +353,7 @@ class ctl_race extends ctl_base;
       dln_report::check_eq(counted, result.end_drops, $sformatf(
                            "OUT_DROP[%0d] against the blocks dropped at the re-syncs", b));
     end
-    check_epoch_regs("after the races");
-    expect_reg(REG_MASK_ACTIVE, env.model.mask_active, "MASK_ACTIVE at the end");
-    expect_reg(REG_PENDING, 0, "PENDING at the end");
+    expect_commit_regs("after the races");
   endtask
 endclass
 

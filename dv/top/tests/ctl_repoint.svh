@@ -7,8 +7,6 @@ class ctl_repoint extends ctl_base;
     bit [31:0] expected;
     bit [31:0] value;
     bit [31:0] adapt;
-    bit found;
-    longint seen_time;
     longint switch_time;
     int trans_blocks = 0;
     int new_blocks = 0;
@@ -41,21 +39,12 @@ class ctl_repoint extends ctl_base;
     env.write_reg(REG_ADAPT_CTRL + 12'(4 * beam), adapt);
     expect_reg(REG_ADAPT_CTRL + 12'(4 * beam), adapt, $sformatf("ADAPT_CTRL[%0d]", beam));
 
-    // Poll until the beam's epoch reads 7, never before T
-    poll_reg(REG_EPOCH_USER, 32'hFF << (8 * beam), 32'd7 << (8 * beam), 400, found, seen_time,
-             value);
-    void'(dln_report::check(
-        found, $sformatf("EPOCH_USER never showed epoch 7 for beam %0d", beam)
-    ));
-    void'(dln_report::check(
-        seen_time >= switch_time,
-        $sformatf(
-            "beam %0d epoch read 7 at TIME %0d, before T = %0d", beam, seen_time, switch_time)
-    ));
+    // Check the registers on both sides of the switch, then the values it must leave
+    check_switch(beam_target | (32'd1 << TGT_AUX), "re-point commit");
+    env.read_reg(REG_EPOCH_USER, value);
     expected = 0;
     for (int b = 0; b < env.n_user; b++) expected[8*b+:8] = (b == beam) ? 8'd7 : 8'd1;
     dln_report::check_eq(value, expected, "EPOCH_USER when the beam switched");
-    if (found) dln_report::measure("repoint_epoch_read_after_t", real'(seen_time - switch_time));
     env.read_reg(REG_EPOCH_OTHER, value);
     dln_report::check_eq(value[7:0], 7, "EPOCH_OTHER auxiliary epoch after the re-point");
     env.read_reg(REG_PENDING, value);

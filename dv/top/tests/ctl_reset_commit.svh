@@ -66,7 +66,7 @@ class ctl_reset_commit extends ctl_base;
     expect_reg(addr, word, {label, ": read back"});
     expected = {20'h0, env.model.sync_code, env.model.cancel_code, env.model.commit_code};
     expect_reg(REG_COMMIT_STATUS, expected, {label, ": COMMIT_STATUS"});
-    expect_reg(REG_PENDING, env.model.pending_targets(), {label, ": PENDING"});
+    expect_commit_reg(REG_PENDING, {label, ": PENDING"});
     check_epoch_regs(label);
     env.read_reg(REG_IRQ_STATUS, value);
     expected = env.model.irq_status & ((32'd1 << IRQ_COMMIT_ERR) | (32'd1 << IRQ_CANCEL_ERR));

@@ -31,6 +31,7 @@ class ctl_resync extends ctl_base;
     dln_report::note("ctl_resync: sync pulse just after the first entry's T");
     env.wait_time(reached_time + 2);
     env.pulse_sync();
+    expect_commit_reg(REG_PENDING, "PENDING right after the pulse, the reached entry kept");
     pulse_time = env.model.timelines[$].end_time;
     void'(dln_report::check(
         pulse_time >= reached_time && pulse_time <= reached_time + 15,
@@ -53,8 +54,9 @@ class ctl_resync extends ctl_base;
     expect_irq(32'(1) << IRQ_COMMIT_ERR, "commit during realignment");
 
     // Check that the reached entry applied whole on the old frames
-    env.wait_cycles(200);
-    expect_reg(REG_PENDING, 0, "PENDING during realignment");
+    wait_settled(32'h1 | (32'd1 << TGT_MASK));
+    expect_commit_regs("during realignment, once the reached entry has retired");
+    void'(dln_report::check(!env.model.running, "the lanes released before the entry retired"));
     env.wait_running();
     env.read_reg(REG_STATUS, value);
     dln_report::check_eq(value[7:4], 4'(env.model.gen), "STATUS.GEN after the second release");

@@ -7,6 +7,8 @@ class ctl_resync_fast extends ctl_base;
     longint cancelled_time;
     longint pulse_time;
     longint new_time;
+    longint first_show;
+    longint settled;
     longint next_sync = 64'h0000_0005_0000_0000;
     real worst_db;
 
@@ -31,6 +33,7 @@ class ctl_resync_fast extends ctl_base;
     dln_report::note("ctl_resync_fast: sync pulse just after the first entry's T");
     env.wait_time(reached_time + 2);
     env.pulse_sync();
+    expect_commit_reg(REG_PENDING, "PENDING right after the pulse, the reached entry kept");
     pulse_time = env.model.timelines[$].end_time;
     void'(dln_report::check(
         pulse_time >= reached_time && pulse_time <= reached_time + 15,
@@ -42,10 +45,22 @@ class ctl_resync_fast extends ctl_base;
                "COMMIT_STATUS after the pulse");
     expect_irq(32'(1) << IRQ_SYNC_CANCEL, "sync pulse");
 
-    // The release comes before frame T reaches the beamformer; the entry still applies whole
+    // The release comes while frame T may still be on its way to the beamformer, and the entry
+    // still applies whole
+    env.model.switch_window(32'h1, first_show, settled);
     env.wait_running();
-    env.wait_cycles(200);
-    expect_reg(REG_PENDING, 0, "PENDING after the release");
+    dln_report::note($sformatf(
+                     "ctl_resync_fast: release in cycle %0d, entry's switch window %0d to %0d",
+                     env.model.timelines[$].release_cycle,
+                     first_show,
+                     settled
+                     ));
+    void'(dln_report::check(
+        env.model.timelines[$].release_cycle < settled,
+        "the release came after the reached entry had retired"
+    ));
+    wait_settled(32'h1 | (32'd1 << TGT_MASK));
+    expect_commit_regs("after the release, once the reached entry has retired");
     env.read_reg(REG_STATUS, value);
     dln_report::check_eq(value[7:4], 4'(env.model.gen), "STATUS.GEN after the second release");
     dln_report::check_eq(value[STATUS_RUNNING], 1, "STATUS.RUNNING after the second release");

@@ -168,6 +168,69 @@ virtual class dp_base extends dln_test;
     dln_report::check_eq(env.lanes.refused_total(), 0, "beats refused by the lanes");
   endtask
 
+  // Read a commit register and compare it with the model in the cycle the read completes. A
+  // read in a cycle where a switch may or may not show yet is a fault of the test, because the
+  // specification does not fix that cycle.
+  task expect_commit_reg(bit [11:0] addr, string what);
+    bit [31:0] value;
+    bit [31:0] expected;
+    bit [31:0] unsure;
+    env.read_reg(addr, value);
+    env.model.register_view(addr, longint'(env.apb.done_cycle), expected, unsure);
+    if (unsure != 0)
+      dln_report::error($sformatf(
+                        "%s: read done in cycle %0d, while bits 0x%08h may still be switching",
+                        what,
+                        env.apb.done_cycle,
+                        unsure
+                        ));
+    else dln_report::check_eq(value, expected, what);
+  endtask
+
+  task expect_commit_regs(string what);
+    expect_commit_reg(REG_PENDING, {what, ": PENDING"});
+    expect_commit_reg(REG_EPOCH_USER, {what, ": EPOCH_USER"});
+    expect_commit_reg(REG_EPOCH_OTHER, {what, ": EPOCH_OTHER"});
+    expect_commit_reg(REG_MASK_ACTIVE, {what, ": MASK_ACTIVE"});
+  endtask
+
+  task wait_until_cycle(longint target);
+    while (longint'(env.cycle()) < target) @(posedge env.sys.clk);
+  endtask
+
+  // Wait until every entry that names one of the targets has retired
+  task wait_settled(bit [31:0] targets);
+    longint first;
+    longint settled;
+    env.model.switch_window(targets, first, settled);
+    wait_until_cycle(settled);
+  endtask
+
+  // Check the commit registers just before a switch of the entries naming the targets can
+  // first show, unless that is already past, and again from the cycle by which all of them
+  // have retired. The four reads before the switch take about 12 cycles.
+  task check_switch(bit [31:0] targets, string what);
+    longint first;
+    longint settled;
+    env.model.switch_window(targets, first, settled);
+    if (!dln_report::check(
+            first != TIME_NONE, $sformatf("%s: no entry pending for targets 0x%03h", what, targets)
+        ))
+      return;
+    if (longint'(env.cycle()) <= first - 16) begin
+      wait_until_cycle(first - 16);
+      expect_commit_regs({what, ", before the switch"});
+    end
+    wait_until_cycle(settled);
+    expect_commit_regs({what, ", after the switch"});
+    dln_report::note($sformatf(
+                     "%s: switch window from cycle %0d to %0d",
+                     what,
+                     first,
+                     settled
+                     ));
+  endtask
+
   task read_out_drop(int beam, output int count);
     bit [31:0] value;
     env.read_reg(REG_OUT_DROP + 12'(4 * beam), value);

@@ -36,7 +36,7 @@ class dp_calmask extends dp_base;
     env.wait_cycles(span);
     cal_time = env.commit_time(128);
     env.commit_ok(32'd1 << TGT_CAL, cal_time, 8'd3);
-    env.wait_time(cal_time + 64);
+    check_switch(32'd1 << TGT_CAL, "calibration commit");
     env.read_reg(REG_EPOCH_OTHER, value);
     dln_report::check_eq(value[15:8], 3, "EPOCH_OTHER calibration epoch");
 
@@ -46,7 +46,7 @@ class dp_calmask extends dp_base;
     mask_time = env.commit_time(128);
     env.commit_ok(32'd1 << TGT_MASK, mask_time, 8'd4);
     env.write_reg(REG_MASK_SHADOW, 32'h0);
-    env.wait_time(mask_time + 64);
+    check_switch(32'd1 << TGT_MASK, "mask commit");
     env.read_reg(REG_MASK_ACTIVE, value);
     dln_report::check_eq(value, 32'd1 << masked_elem, "MASK_ACTIVE");
     env.read_reg(REG_EPOCH_OTHER, value);

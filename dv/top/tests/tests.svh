@@ -31,6 +31,7 @@
 `include "dp_reset.svh"
 `include "dp_resync.svh"
 `include "dp_calmask.svh"
+`include "dp_exact.svh"
 `include "dp_soak.svh"
 
 // Control-path tests
@@ -61,6 +62,7 @@
 `include "adp_mask.svh"
 `include "adp_edge.svh"
 `include "adp_twotone.svh"
+`include "adp_strong_user.svh"
 `include "adp_fault.svh"
 `include "adp_calrestart.svh"
 `include "adp_repoint_aux.svh"
