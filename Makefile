@@ -21,7 +21,6 @@ VL_SIM_FLAGS += --coverage-line --coverage-user --output-split-cfuncs 1000 dv/co
 endif
 
 UNIT_TESTS  := $(sort $(notdir $(wildcard dv/unit/*)))
-TOP_TESTS   := $(sort $(basename $(notdir $(wildcard dv/top/tests/*.cfg))))
 
 .PHONY: all lint elab test coverage unit top proto synth pnr ram-check formal check clean FORCE
 

@@ -9,10 +9,20 @@ seen at the ports is specified in the interface specification.
 
 .. code-block:: text
 
-   lanes --> dln_ingress --> dln_afb --> dln_comb --> dln_canc --> dln_sfb --> beams
-                 ^ cal, mask                 ^ weights     ^ canceller weights
-                 |                           |             |
-   APB, AXI --> dln_wbank (registers, loader, weight banks, commits)
+                                                      +--> dln_power <-------------+
+                                                      |                            |
+                                                      +--> dln_snap --> dln_qrd    |
+                                                      |                     |      |
+                                                      |      weights, posts v      |
+   lanes --> dln_ingress --> dln_afb --> dln_comb ----+---------------> dln_canc --+--> dln_sfb --> beams
+                 ^ cal, mask                 ^ weights                      ^ bypass
+                 |                           |                              |
+   APB, AXI --> dln_wbank (registers, loader, weight banks, commits, statistics)
+
+The snapshot unit, the solver and the power meter sit beside the main path. The solver
+acts on it only through the canceller's weight banks. ``dln_wbank`` also holds the
+adaptation and power meter registers of ``dln_snap``, ``dln_qrd`` and ``dln_power`` and
+collects the status of every unit. The diagram leaves those connections out.
 
 Units
 -----
@@ -22,29 +32,110 @@ Units
 
    * - Unit
      - Job
-     - Latency budget (cycles)
+     - Latency or schedule (cycles)
    * - ``dln_ingress``
-     - Deskew FIFOs, alignment, sample-time counter, gap and link-drop detection,
-       calibration multiply, element mask
-     - 16
+     - Deskew FIFOs, alignment, sample-time counter, gap, underrun, overrun and link-drop
+       detection, calibration multiply, element mask
+     - 6. The lanes are released 2 cycles after the last lane accepts its marked beat, and
+       a sample leaves 4 cycles after its pop (``PIPE_LATENCY`` in ``make unit-ingress``).
    * - ``dln_afb``
      - Polyphase analysis with the 256-tap prototype and a 32-point FFT, two subbands per
        element per cycle
-     - 56
+     - 37 (``AFB_LATENCY``)
    * - ``dln_comb``
-     - User and auxiliary beam sums, weight bank switch on the frame tag
-     - 16
+     - User and auxiliary beam sums, weight bank switch on the frame tag, saturation flags,
+       and the auxiliary change mask of a switch for ``dln_snap``
+     - 12 in the large build and 10 in the small build (``OUT_STAGE + 1``, printed by
+       ``make unit-comb``)
+   * - ``dln_snap``
+     - Takes one snapshot per problem (the user beam's sample and the auxiliary beam
+       samples of its subband) from the beamformer output in each capture round of 64
+       frames, at a frame that a 17-bit LFSR picks, and keeps two rounds in RAM. Issues the
+       solver's passes with the snapshot of the last whole round, shifted by the beam's
+       ``INPUT_SHIFT`` and with unselected auxiliary beams zeroed. A snapshot from an
+       invalid, saturated or settling frame, a missing one and every snapshot of a beam
+       that waits for its restart are issued as skips. Times each beam's restart after an
+       adapt reset, an auxiliary switch or a calibration or mask commit, and latches
+       ``AUX_SEL`` and ``INPUT_SHIFT`` for the solver at the restart.
+     - Off the main path. In cycle ``t`` after reset the issue port carries pass
+       ``(t mod 1024) / 128`` of problem ``t mod 128``, and the first 3 cycles carry no
+       issue (``ISSUE_LAT``). A pass 0 carries the snapshot of the last capture round that
+       ended at least 5 cycles earlier (``make unit-snap``).
+   * - ``dln_qrd``
+     - QRD-RLS solver for ``N_USER x 32`` problems. Runs each pass through the folded
+       array, keeps R and z in a state RAM and the rotated vector in a delay RAM, counts
+       the applied updates of each problem, and restarts a problem from ``R = DELTA x I``
+       and ``z = 0``. A CORDIC overflow faults the problem. Captures a beam's rows in its
+       post window, writes the solved weights into the shadow bank of ``dln_canc`` and
+       posts the beam with a per-subband valid mask, which leaves out the subbands held
+       by ``R_FLOOR`` or with fewer than 32 updates.
+     - Off the main path. A pass writes its row back 63 cycles after its issue
+       (``QRD_CELL_LAT + 3``, checked under 128 by ``dln_qrd_chk``). Beam ``u`` captures in
+       rounds ``16 u`` to ``16 u + 15`` of every 64 and posts when the solution of subband
+       31 leaves.
+   * - ``dln_qrd_array`` (in ``dln_qrd``)
+     - One boundary cell and ``N_AUX`` internal cells (``N_AUX - 1`` for the row of R and
+       one for z), which take one row and one rotated vector per cycle
+     - 60 (``QRD_CELL_LAT``)
+   * - ``dln_qrd_bcell`` (in ``dln_qrd_array``)
+     - Vectoring CORDIC with a quadrant turn that makes ``x_i`` real, scaling of ``r_ii``
+       by the forgetting factor and the CORDIC gain, and a second vectoring CORDIC that
+       rotates ``(r_ii, |x_i|)`` onto the axis. Sends the quadrant and both sets of
+       direction bits to the internal cells.
+     - 60. The two CORDICs take 28 and 27 (``QRD_A_LAT``, ``QRD_B_LAT``), the gain removal
+       4 and the output register 1.
+   * - ``dln_qrd_icell`` (in ``dln_qrd_array``)
+     - Applies the boundary cell's quadrant turn and micro-rotations to ``(r_ij, x_j)``, or
+       to ``(z_i, d)`` in the z cell, by rotation CORDICs, with the same scaling
+     - 60, the same as the boundary cell
+   * - ``dln_qrd_forget`` (in each cell)
+     - ``r - (r >> (s + 1)) - (r >> (2 s + 3))`` with each term rounded, which
+       approximates ``sqrt(lambda) r``. ``dln_qrd`` clamps ``s`` (``LAMBDA_SHIFT``) to 6
+       to 12.
+     - 3 (``QRD_FORGET_LAT``)
+   * - ``dln_qrd_gain`` (in each cell)
+     - Constant multiply by the CORDIC gain or by the inverse of its square, as 11
+       signed-digit terms in an adder tree
+     - 4 (``QRD_CMUL_LAT``)
+   * - ``dln_qrd_bsub`` (in ``dln_qrd``)
+     - Back-substitution of a pair of problems from the captured rows (see Solver
+       back-substitution)
+     - 22 per row (``ROW_STEPS``), so a pair takes 352 in the large build and 176 in the
+       small build
+   * - ``dln_recip`` (in ``dln_qrd_bsub``)
+     - Newton-Raphson reciprocal of a diagonal, from a linear seed in two iterations, as a
+       16-bit mantissa and an exponent
+     - 12 (``QRD_RECIP_LAT``)
    * - ``dln_canc``
-     - ``main - w^H aux`` per user beam and lane, canceller weight banks
-     - 16
+     - ``main - w^H aux`` per user beam and lane, canceller weight banks written by
+       ``dln_qrd`` and flipped per subband at the frame start after a post, zeroing at an
+       adapt reset or auxiliary switch, bypass
+     - 10 in the large build and 9 in the small build (``OUT_STAGE + 1``, printed by
+       ``make unit-canc``)
    * - ``dln_sfb``
      - 32-point inverse FFT, synthesis polyphase, overlap-add, block delivery and skid
        buffer
-     - 60
+     - 32 from slot 0 of a block's newest frame to beat 0 with the modem ready
+       (``make unit-sfb``)
+   * - ``dln_power``
+     - Mean power of every user beam at the beamformer output and at the canceller output
+       over the same ``2^POWER_FRAMES`` frames, each path on its own sideband. Reports both
+       with the window's tag, and discards a window that holds an invalid frame or a
+       generation change or that a ``POWER_FRAMES`` write interrupts.
+     - Off the main path. A report follows the last sample of its window at the canceller
+       output within 16 cycles (``make unit-power``).
    * - ``dln_wbank``
-     - APB register file, AXI loader with burst buffer, weight and calibration banks,
-       commit controller, post-reset clearing sweep
+     - APB register file with the statistics counters, AXI loader with burst buffer, weight
+       and calibration banks, commit controller, post-reset clearing sweep
      - none
+   * - ``dln_rst_sync``
+     - Synchronizer for the release of ``rst_ni``, whose output resets every unit
+     - 2 (``STAGES``), on the release only
+
+A latency runs from a unit's input to its output. With the 240 cycles that a block waits
+for its newest synthesis frame, the main-path figures add up to the element-to-beam latency
+that ``make top TEST=dp_smoke`` measures (337 cycles in the large build and 334 in the
+small build).
 
 The internal stream
 -------------------

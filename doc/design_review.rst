@@ -4,9 +4,10 @@ Design review
 The plan was reviewed against the requirements before design work started, by working
 concrete cases through it. Each fault below was shown with a failing case, and the plan
 was fixed before the RTL was written. A second review of the plan added the cases marked
-R2, and a review of later changes to the plan added the cases marked LC. The last column names the test or run that covers each case. Unit tests run with
-``make unit-<unit>``, and top-level tests with ``make top CFG=<build> TEST=<test>``. All
-of them run in ``make test``.
+R2, and a review of later changes to the plan added the cases marked LC. The last column
+names the test or run that covers each case. Unit tests run with ``make unit-<unit>``, and
+top-level tests with ``make top CFG=<build> TEST=<test>`` after ``make tb-<build>``. All of
+them run in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -101,8 +102,8 @@ of them run in ``make test``.
      - high
      - Each problem takes its snapshot from a pseudo-randomly chosen frame in every
        64-frame round, through a double-buffered snapshot store, at the same update rate.
-     - ``unit-snap`` (two tones whose phase difference turns whole turns per round). A
-       top-level cancellation test of the two tones is in the test plan.
+     - ``unit-snap`` (two tones whose phase difference turns whole turns per round),
+       ``adp_twotone``
    * - R2-2
      - A missing beat between a lane's marked beat and the release shifts that lane by one
        sample for good, with nothing counted.
@@ -140,7 +141,7 @@ release, weight tables in register-file macros, a solver restart on mask and
 calibration commits, and adaptation settings that take effect at a beam's restart. The
 cases LC-1 to LC-6 come from that review, and LC-7 from a later top-level test of the
 stated modem stall. The cases marked F were
-found by reading the RTL and the results of the first release, and led to those changes.
+found by reading the first complete RTL and its results, and led to those changes.
 
 .. list-table::
    :header-rows: 1
@@ -211,7 +212,8 @@ found by reading the RTL and the results of the first release, and led to those 
        back-substitution and decides the restarts. The canceller sums the posted weights
        with no mask, because they are zero outside the selection they were solved for.
      - ``unit-snap`` (settings at restarts), ``unit-canc`` (selection taken at each kind of
-       restart), ``make formal`` (snap), ``adp_auxsel_hold``, ``adp_sel_latch``
+       restart), ``make formal`` (snap, settings in use change only at a restart pulse, to
+       the values of its cycle), ``adp_auxsel_hold``, ``adp_sel_latch``
    * - LC-7
      - A modem that stalls for 34 to 48 cycles loses a block, although the specification
        allows 48. The skid buffer decided a block 14 cycles before its first beat was
@@ -254,8 +256,8 @@ found by reading the RTL and the results of the first release, and led to those 
 Release review
 --------------
 
-Before release 1.0 the RTL was read against the interface specification by a reviewer who
-had not written it. The cases RR-1 to RR-9 come from that reading and from the tests
+Before release 1.0 the RTL was read against the interface specification, independently of
+its design. The cases RR-1 to RR-9 come from that reading and from the tests
 written for it.
 
 .. list-table::
@@ -335,6 +337,6 @@ written for it.
        saturation input, the solver's skip event) went against the house rules.
      - low
      - Named widths in the packages, ports renamed by source and destination, unused
-       logic removed. The release input of the weight bank stays, because its flop is
-       watched by the ingress tests.
+       logic removed. The release input of the weight bank, which nothing read, was later
+       removed with its flop.
      - ``make lint``, the unit tests of the units touched

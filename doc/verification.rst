@@ -19,9 +19,9 @@ and ends with a pass and fail count. It runs ``TEST_JOBS`` tests at a time (ever
 default). The unit tests start while the two top-level testbenches build, and the adaptive
 tests, which run longest, start next.
 Tests that fail and are kept as known issues are listed in ``dv/known_issues.list`` and
-in the README. The RAM wrappers are checked on their own, as flops and as tiles of the
-macro simulation models, with random reads, writes and write masks (``make ram-check``,
-which ``make synth`` also runs).
+in the Known issues section of the README. The RAM wrappers are checked on their own, as
+flops and as tiles of the macro simulation models, with random reads, writes and write
+masks (``make ram-check``, which ``make synth`` also runs).
 
 Testbench models
 ----------------
@@ -51,10 +51,33 @@ Testbench models
    * - Reference model
      - ``dv/top/dln_ref_model.sv``
      - Alignment, time tags, commits and refusals, epochs, block delivery, expected samples
-       for subband-flat weights
+       for subband-flat weights, and the exact words of the calibration multiply, beamformer
+       and canceller
    * - Float chain
      - ``dv/py/dln_fbank.py``
-     - Analysis and synthesis banks, beamformer and canceller in floating point
+     - Analysis and synthesis banks, beamformer and canceller in floating point, and the
+       calibration multiply, beamformer and canceller in exact integer arithmetic
+
+Commit timing in the reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model switches each target of a commit where the interface specification
+puts the switch, and keeps the entry pending until its last target has switched. The
+calibration bank and the mask switch on the pop of sample ``T``. A weight target switches
+when slot 0 of frame ``T`` reaches the beamformer, which cannot happen before the pop of
+sample ``T + 15`` and has happened before the frame reaches the snapshot unit. That is 49
+cycles after the pop of ``T`` in the small build and 51 in the large build, from the 289
+and 291 cycles of the rule for merged calibration and mask commits. The model takes a switch
+to show in the registers one or two cycles after it. The expected outputs do not depend on
+these cycles, because the model ties every weight, calibration and mask change to the frame
+tag or the sample time.
+
+From the first cycle in which a switch can show until the cycle by which it must, the
+specification leaves ``PENDING``, ``ACTIVE_EPOCH`` and ``MASK_ACTIVE`` open, and with them
+the outcome of a commit, a cancel or a burst that names the target. The tests therefore read
+these registers just before that window and again as it closes (``check_switch`` in
+``dv/top/tests/dp_base.svh``), and the model reports a request or a register check placed
+inside the window as an error of the test.
 
 Top-level tests
 ---------------
@@ -113,6 +136,14 @@ Top-level tests
    * - ``dp_calmask``
      - both
      - Calibration and mask commits on the exact sample
+   * - ``dp_exact``
+     - both
+     - Calibration, beamformer and canceller words inside the block against the exact
+       formulas (see Exact stage checks), across a calibration commit with halves, clipping
+       and the most negative coefficients, two switches of the user beams and the auxiliary
+       set five frames apart, a mask commit and zero weights, with every beam in bypass.
+       ``COMB_SAT`` of every beam equals the clipped slots of the model, and ``CANC_SAT`` and
+       its interrupt bit stay zero
    * - ``dp_align``
      - both
      - A sync pulse between two lanes' copies of one marked beat and a marked beat lost on
@@ -237,6 +268,12 @@ Top-level tests
      - both
      - Two CW interferers 1.8 MHz apart in one subband, SINR against the optimum after 256
        updates
+   * - ``adp_strong_user``
+     - small
+     - The scene of ``adp_converge`` with every user 16 dB stronger (about 27 dB in band).
+       The SINR after 256 updates is reported against the optimum and judged against a
+       float RLS with the same forgetting factor, loading and update count, which it must
+       not trail by more than 3 dB
    * - ``adp_fault``
      - both
      - A burst below full scale on an auxiliary beam's direction that overflows the solver
@@ -309,6 +346,66 @@ The adaptive checks in ``dv/py`` fit the weights the block applies from its outp
 compare the output SINR with the Wiener optimum per subband (computed without the desired
 user) and with a float exponentially weighted RLS run on the same snapshots.
 
+Exact stage checks
+------------------
+
+The interface specification makes the calibration multiply, the beamformer and the
+canceller bit-exact, but none of their words reaches a port, because the analysis and
+synthesis banks lie between them and the ports. ``dv/top/dln_stage_tap.sv`` therefore binds
+taps to the internal stream at the ingress output, at the beamformer input and outputs and
+at the canceller output, and ``dp_exact`` compares every tapped word of a valid frame with
+the reference model. The model computes the calibrated samples from the lane stimulus, the
+beam sums from the tapped analysis bank output and the weight tables in force for the
+frame, and the canceller outputs from those expected beam sums. Words are matched by
+generation, frame tag and slot, so the check does not depend on the latency of a unit.
+``dv/py/check_dp_exact.py`` then repeats the comparison with its own NumPy implementation
+of the three formulas, and it fails unless it finds the same number of differences as the
+SV model. The taps are not bound in the gate-level runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large build (seed 110)
+     - Small build (seed 111)
+   * - Element samples compared (clipped, on a half), differing
+     - 488,224 (22,184, 10,852), 0
+     - 72,440 (3,103, 6,042), 0
+   * - Beamformer words compared (clipped, on a half), differing
+     - 365,880 (13,572, 43,305), 0
+     - 108,540 (1,319, 18,701), 0
+   * - Canceller words compared, differing
+     - 121,880, 0
+     - 36,144, 0
+   * - ``COMB_SAT`` equal to the clipped slots of the model
+     - all 12 beams (0 to 2,652)
+     - all 6 beams (0 to 518)
+
+With the model changed to round halves down, the small build's run reports 6,042
+calibration and 18,701 beamformer differences, one for every half, so the comparison sees
+a single LSB.
+
+The other stages cannot be checked bit for bit from the documents, because they leave part
+of the arithmetic open. The ports are therefore still compared with the float chain within
+-60 dB, and the canceller is checked exactly only with zero weights.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - What the documents leave open
+   * - Analysis bank
+     - The rounding at each narrowing of the stage words (19 to 5 fraction bits at the first
+       multiplier, and after each twiddle multiply), the format and rounding of the twiddles,
+       and which butterflies multiply at all. Only error bounds are given
+   * - Synthesis polyphase filter and overlap-add
+     - How the inverse FFT points are rounded to 16 bits, how the products are reduced to
+       1/64 of an output LSB, whether the partial sums saturate, and how an output half is
+       rounded. The inverse FFT itself is exact and has its own bit-exact test
+   * - Canceller of an adapting beam
+     - The weights, which come from the CORDIC solver, whose word widths, iteration count and
+       gain constants are given only approximately, and the frame on which a post switches
+
 Back-substitution test
 ----------------------
 
@@ -323,8 +420,8 @@ point R and z. A further 160 pairs per build, drawn from their own seed after th
 have solutions at or past the ends of the formats (see below).
 
 Every part of a solved weight must lie within a bound derived from the arithmetic in the
-back-substitution section of the microarchitecture document, which carries the error of
-each row into the rows above. Unselected weights must be zero and the held flag must follow
+Solver back-substitution section of the microarchitecture document, which carries the
+error of each row into the rows above. Unselected weights must be zero and the held flag must follow
 the floor rule exactly. The bias check compares each weight with the documented rounding of
 the float solution (Q4.14 to nearest, then Q4.12 with halves up), separately for real and
 imaginary parts, over the elements whose row sum error is below 1/128 LSB. The mean
@@ -334,6 +431,16 @@ that a start comes with the last row and only when no pair is in flight, that ev
 solution belongs to the pair in flight and leaves once, the first problem first, and that
 a pair is solved within 1024 cycles. The testbench also checks that every pair is either
 solved or dropped by a reset.
+
+The testbench also watches the input and output of the reciprocal unit (``u_recip``) and pairs
+each diagonal with the mantissa that leaves ``QRD_RECIP_LAT`` cycles later. For every
+diagonal that a solve inverts (a selected diagonal of a problem that is not held), the
+product of the two must lie within a relative error of 2^-13 of a power of two, which is
+the bound of the Solver back-substitution section. The error is also given in LSB of the
+16-bit mantissa, once for each distinct diagonal, and at least 1,000 diagonals must be seen.
+The weight gain is fitted over the bias set by least squares against the float solution.
+Over the last selected row of each problem, whose element is z times the reciprocal, the
+gain must stay within 2^-13 with a standard error of at most a sixth of that bound.
 
 .. list-table::
    :header-rows: 1
@@ -356,6 +463,15 @@ solved or dropped by a reset.
    * - The same with mutant m07
      - -0.253 and +0.248 LSB
      - -0.255 and +0.248 LSB
+   * - Reciprocal error against 1/r, in LSB of the mantissa, lowest, highest and mean
+     - -3.39, +1.57 and -0.93 (13,510 diagonals)
+     - -3.39, +1.55 and -0.93 (7,493 diagonals)
+   * - Worst relative reciprocal error, and its mean (bound 1.22e-4)
+     - 7.05e-5 and -2.04e-5
+     - 6.35e-5 and -2.04e-5
+   * - Weight gain against the float solution, bias set and its last rows (bound 1.22e-4)
+     - -1.97e-5 and -2.16e-5
+     - -2.09e-5 and -2.22e-5
 
 Solutions past the formats
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -373,10 +489,10 @@ at or above ``R_FLOOR`` (0, 1 or 0x800), so none is held:
   a row with three or more selected rows below it past 2^31 R LSB.
 
 The expected weights of these pairs come from the testbench's own model of the arithmetic
-in the microarchitecture document, with saturation at every format. Each row is solved
-from the saturated elements of the rows below, its element saturates part by part at the
-ends of Q4.14, and the weight is the conjugate, rounded and saturated at the ends of
-Q4.12. A part whose exact value lies past an end by more than its error bound must come
+in the microarchitecture document (Solver back-substitution), with saturation at every
+format. Each row is solved from the saturated elements of the rows below, its element
+saturates part by part at the ends of Q4.14, and the weight is the conjugate, rounded and
+saturated at the ends of Q4.12. A part whose exact value lies past an end by more than its error bound must come
 out exactly saturated, at 32767 or -32768. Note that an element whose imaginary part is -8
 gives a weight part of +32767. Every other part is checked against the saturated exact
 value with the bound above, because saturation never moves two values further apart. The
@@ -411,7 +527,7 @@ Filter bank tests in the small build
 ------------------------------------
 
 ``make unit-afb_small`` and ``make unit-sfb_small`` run the testbenches and models of
-``unit-afb`` and ``unit-sfb`` (see the filter bank design document) with the small build's
+``unit-afb`` and ``unit-sfb`` (see the Filter banks document) with the small build's
 parameters, 8 elements and 2 user beams. Each of their folders holds a top module that
 sets the testbench's parameter, a file list that passes the value on with ``-G`` and
 names the large test's files, and scripts that call the large test's own ``prep.py`` and
@@ -427,7 +543,7 @@ wideband noise on beam 0, and beam 1 carries the three tones and the tone on a s
 in alternate timelines. The synthesis check clips both references to the 16-bit output
 sample, because one noise sample of the small build's stimulus (33,401) lies past it and
 the block saturates it as specified. The large build's stimulus has no such sample. The
-filter bank design document gives the figures of both builds (Results and Synthesis
+Filter banks document gives the figures of both builds (Results and Synthesis
 results).
 
 Formal proofs
@@ -502,7 +618,10 @@ covers every entry, and an entry lost, duplicated or reordered would shift the t
      - ``dln_snap`` issue stream, two user beams, one auxiliary beam
      - Consecutive passes of any one problem exactly 128 cycles apart and in pass order,
        issues only for existing problems, skips only on pass 0, at most one restart pulse
-       per cycle and each right before its beam's first pass-0 issue
+       per cycle and each right before its beam's first pass-0 issue. Each beam's selection
+       (``snap_qrd_aux_sel``) and input shift in use are empty and zero after reset, change
+       only in the cycle after a restart pulse, and then equal the ``AUX_SEL`` and
+       ``INPUT_SHIFT`` of the pulse's cycle
      - 4
      - 4 s
 
@@ -518,8 +637,8 @@ target with an open write.
 
 Each property also runs as a concurrent assertion in the unit checkers, in the unit and
 top-level tests: the deskew properties in ``dln_ingress_lane_chk``, the skid buffer's in
-``dln_sfb_chk``, the commit controller's and loader's in ``dln_wbank_chk`` and the issue
-schedule's in ``dln_snap_chk``. In simulation the tracker takes the next entry after the
+``dln_sfb_chk``, the commit controller's and loader's in ``dln_wbank_chk`` and the snapshot
+unit's in ``dln_snap_chk``. In simulation the tracker takes the next entry after the
 previous one has left, instead of a free pick. The beamformer applies beam and auxiliary
 commits by frame tag after its pipeline delay, so in simulation the check that a commit is
 never late is made for the calibration and mask targets only, and the beam targets rely on
@@ -718,7 +837,7 @@ it. That test drives ``dln_ifft32`` alone with full-scale corner frames (every p
 either limit, alternating signs by subband, lane and slot, full-scale tones at every
 point and at 45 degrees) and random full-scale frames, through a cut-short frame and a
 reset in mid-frame. It compares every output part bit for bit with a NumPy model of the
-stage arithmetic in the filter bank design document (Synthesis bank, Inverse FFT). On
+stage arithmetic in the Filter banks document (Synthesis bank, Inverse FFT). On
 frames that clip nowhere the model is first checked against the float transform. With
 the mutant, 1,648 of 34,112 parts differ, and the unmodified RTL matches on all of them
 (``python3 scripts/mutants.py run --only m32``). The table above gives the result column
@@ -739,8 +858,9 @@ of a branch half into a subtraction and the analysis bank test kills it. m38 swa
 operands of an inverse FFT stage's pair select and the inverse FFT test kills it
 (``make mutants MUTANT_ROWS=m37,m38``).
 
-A full run of the table took 499 s in a clean-clone ``.ci/run`` alone on the 8-core
-machine, with its baselines taken from the suite and the formal proofs beside it.
+A full run of the table took 525 s in the last clean-clone ``.ci/run``, with its baselines
+taken from the suite and the formal proofs beside it, on the 8-core machine shared with
+one detailed layout route. Alone on the machine it took 499 s in the run before.
 
 Gate-level runs
 ---------------
@@ -774,8 +894,8 @@ differs between a netlist and an RTL unit.
 The reset run starts every flop and RAM bit at X in Icarus, with the ASAP7 cell models of
 the platform and the RTL units translated by Yosys (``read_slang`` and ``proc``, with no
 cell mapping). It holds ``rst_ni`` low for 8 cycles with every input idle, checks every
-control output against the reset table of the interface specification during reset and
-the clearing sweep, and requires every control output to be known for the 200 cycles after
+control output against the reset table of the interface specification (Reset) during
+reset and the clearing sweep, and requires every control output to be known for the 200 cycles after
 the release. The top-level test (``GATES_TEST``, by default ``dp_smoke``) runs on
 ``tb_top`` in Verilator, built with ``DLN_GATES`` and without the bound checkers, after
 Yosys has flattened the cells' Liberty functions into each netlist.
@@ -894,8 +1014,6 @@ Planned cases
 -------------
 
 * The adaptive tests on more seeds.
-* A gap run of more than 65,535 cycles on one lane, to reach the saturation of the
-  ingress gap-run counter, which is the one uncovered branch.
 
 Coverage
 --------
@@ -986,6 +1104,9 @@ test plan.
    * - Back-substitution
      - ``c_solved``, ``c_held``, ``c_pair_done``
      - Solved and held subbands, both solutions of a pair
+   * - Inverse FFT
+     - ``c_frame_out``
+     - The last slot of a frame at the output
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -1001,10 +1122,10 @@ The two ``adp_mask`` tests failed as listed known issues and contribute no data.
      - Result
    * - RTL line points
      - 90% or more
-     - 596 of 596 (100.0%)
+     - 595 of 595 (100.0%)
    * - RTL branch points
      - 90% or more
-     - 500 of 501 (99.8%)
+     - 501 of 501 (100.0%)
    * - Points excluded by 12 rules
      - every one with a reason
      - 22
@@ -1012,10 +1133,11 @@ The two ``adp_mask`` tests failed as listed known issues and contribute no data.
      - every one, or listed
      - 56 of 56, none listed
 
-The one branch that no test reaches is the saturation of the ingress gap-run counter (the
-missing ``else`` of ``if (!gap_run_next[RUN_W])`` in ``dln_ingress_lane.sv``). It needs a
-gap run of more than 65,535 cycles on one lane. It is reachable, so it is left uncovered
-and not excluded.
+The saturation of the ingress gap-run counter (the missing ``else`` of
+``if (!gap_run_next[RUN_W])`` in ``dln_ingress_lane.sv``) is reached by ``unit-ingress``,
+which holds one lane in gaps for 66,000 samples. It cannot be seen at the ports, because a
+run's link drop is counted by its 65,535th gap at the latest and no further drop is
+counted in that run, so a counter that wrapped would pass the same test.
 
 Continuous integration
 ----------------------
@@ -1029,34 +1151,25 @@ the next starts. Each stage uses the cores as follows.
 
 * ``make coverage`` builds the two top-level testbenches in the background while the unit
   tests build and run, and then starts the adaptive top-level tests, which run longest.
-* ``make formal`` runs its ten tasks side by side.
+* ``make formal`` runs its ten tasks on half the cores (``FORMAL_JOBS``).
 * ``make mutants`` takes the baselines from the coverage run and starts the rows whose test
   took longest there first, on three quarters of the cores.
 
-The stage figures below come from machines shared with other jobs (load average 15 to
-27), and the expected times are the measured CPU time divided by eight cores. Only the
-total was also measured on an idle machine.
+The table gives the stage times of the last two clean-clone runs of ``.ci/run`` with an
+empty ``HOME``.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Measured
-     - Expected on an idle 8-core machine
-   * - ``lint`` and ``elab``
-     - 3 min, with the package installation
-     - 3 min, one tool at a time
-   * - ``coverage``
-     - 55 min with 3 tests and 3 compile jobs at a time, 100 min of CPU time
-     - 13 to 16 min
-   * - ``formal``
-     - 166 s with 2 tasks at a time, 2 min of CPU time
-     - under 1 min
-   * - ``mutants``
-     - 13 min with 4 rows at a time, 81 min of CPU time
-     - 10 to 12 min
-   * - Total
-     - 29 min (1,759 s) for a clean-clone ``.ci/run`` with an empty ``HOME``, alone on the
-       machine: instrumented suite 1,243 s, mutants 499 s beside the formal proofs. Earlier
-       runs took 42 min with a layout run and part of a gate-level build sharing the machine
-     - about 30 min
+     - Last clean-clone run, beside one detailed layout route
+     - Run before, alone on the machine, three top-level tests fewer
+   * - ``coverage`` (instrumented suite, with ``lint`` and ``elab`` beside it)
+     - 1,443 s, 114 tests passed and the two listed known failures
+     - 1,243 s
+   * - ``formal`` and ``mutants`` side by side
+     - 525 s (mutants), 10 formal tasks passed
+     - 499 s (mutants)
+   * - Total, with the package installation
+     - 33 min (1,974 s)
+     - 29 min (1,759 s)

@@ -26,7 +26,6 @@
 #define DLN_REG_EPOCH_OTHER      0x044u
 #define DLN_REG_MASK_SHADOW      0x048u
 #define DLN_REG_MASK_ACTIVE      0x04Cu
-#define DLN_REG_AUX_CHANGED      0x05Cu
 #define DLN_REG_IRQ_STATUS       0x050u
 #define DLN_REG_IRQ_ENABLE       0x054u
 #define DLN_REG_LANE_MARK_PERIOD 0x058u

@@ -9,22 +9,28 @@ port with a time tag on every sample. Firmware controls the block through an APB
 loads weight tables through an AXI4 port.
 
 The `ID` register reads 0x444C4E10 (block code `DLN`, version 1.0). The block is not yet
-released, because the layout sign-off step of the requirements does not pass yet:
+released, because its layout sign-off (`make pnr`) does not pass yet:
 
 | Sign-off step | Status |
 | --- | --- |
 | `make check` (CI) | passes |
-| `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | met on the present RTL in three runs: every unit at positive slack (worst 45 ps) and the whole small build timed whole at 45 ps. The one target that fails is the timing of the gate-level netlist as a whole (`top_small_units`), which runs out of memory and is not a sign-off figure (see the synthesis section) |
-| `make pnr`, every block of the small build routed and timed at both corners | fails: 10 blocks met every check, the weight bank missed after two attempts, and the others have not been run or wait on their sub-blocks (see Layout) |
-| `make gates`, the small build's netlist at gate level | every cell of the present netlist passed both runs (see the synthesis section) |
+| `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | met on the present RTL in three runs: every unit at positive slack (worst 45 ps) and the whole small build timed whole at 45 ps. The one target that fails is the timing of the gate-level netlist as a whole (`top_small_units`), which runs out of memory and is not a sign-off figure (see Measured results) |
+| `make pnr`, every block of the small build routed and timed at both corners | fails: 14 blocks met every check, the weight bank missed after two attempts, and the others were not run to the end, or wait on sub-blocks that were not (see Layout and Known issues) |
+| `make gates`, the small build's netlist at gate level | every cell of the present netlist passed both runs (see Measured results) |
 
 ```
- N_ELEM x AXI4-S                                                          N_USER x AXI4-S
- ---------> ingress --> analysis --> beamformer --> canceller --> synthesis --------->
-            (deskew,    bank         (user and      (main -       bank, skid
-             cal, mask) (32 subbands) aux beams)     w^H aux)     buffer
-               ^                        ^               ^
- APB4, AXI4 -> weight banks, register file, loader, commit controller
+                                                 +--> power meter <------------+
+                                                 |                             |
+                                                 +--> snapshot --> solver      |
+                                                 |    unit         (QRD-RLS)   |
+                                                 |                    |        |
+                                                 |     weights, posts |        |
+ N_ELEM x AXI4-S                                 |                    v        |            N_USER x AXI4-S
+ ---------> ingress --> analysis --> beamformer -+--------------> canceller ---+--> synthesis --------->
+            (deskew,    bank         (user and                    (main -           bank, skid
+             cal, mask) (32 subbands) aux beams)                   w^H aux)         buffer
+               ^                        ^                             ^
+ APB4, AXI4 -> weight banks, register file, loader, commit controller, statistics
 ```
 
 ## Builds
@@ -63,38 +69,43 @@ make check
 
 `make check` runs `make lint elab coverage formal mutants`, with `make lint elab` beside
 `make coverage` and `make formal` beside `make mutants`, and CI runs it. A clean-clone
-`bash .ci/run` with an empty `HOME`, alone on the 8-core machine, passed in 29 minutes
-(1,759 s with the package installation; instrumented suite 21 minutes, mutants 8 minutes
-beside the formal proofs). `make lint` runs Verilator `-Wall` and slang on both
+`bash .ci/run` with an empty `HOME` passed in 33 minutes (1,974 s with the package
+installation; instrumented suite 1,443 s, mutants 525 s beside the formal proofs) on the
+8-core machine, which one detailed layout route shared for the whole run. Alone on the
+machine, the suite before its last three top-level tests took 29 minutes (1,759 s). `make lint` runs Verilator `-Wall` and slang on both
 builds, and `make elab` runs the Yosys structural check. `make coverage` is `make test` on instrumented builds followed by the
 coverage report. It runs every unit and top-level test with the same seeds, assertions and
 known issues, fails on any other failing test, and then fails below 90% of the RTL's lines
 or branches or on a cover point that is missed and not listed. `make test` runs the same
 suite without instrumentation for quick runs and ends with a pass and fail count.
+To run one top-level test, build its testbench with `make tb-large` or `make tb-small`
+and then run `make top CFG=<build> TEST=<test> SEED=<seed>`, with the seed that
+`dv/top/tests.list` gives the test.
 `make formal` runs the SymbiYosys proofs of the deskew FIFO, skid buffer,
-commit controller, AXI loader and issue schedule (all unbounded). `make mutants` runs the
+commit controller, AXI loader and the snapshot unit's issue schedule and restart settings (all unbounded). `make mutants` runs the
 table of 30 deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a copy of
 `rtl/` against the test that must catch it, and `MUTANT_ROWS=m07,m10` runs only the rows
 named. Where the suite that has just run passed a mutant's test on the same sources, that
 verdict serves as the test's run on the unmodified RTL. `make proto` regenerates the prototype table,
 and `make synth` runs the RAM wrapper check (`make ram-check`) and the unit synthesis and
 timing. `make gates` takes the small build's synthesized netlist to gate level in groups of
-units, each run with the other units simulated from their RTL (see the synthesis
-section). For each group in `GATES_RESET_GROUPS` it starts every flop at X in Icarus with
+units, each run with the other units simulated from their RTL (see Measured
+results). For each group in `GATES_RESET_GROUPS` it starts every flop at X in Icarus with
 the ASAP7 cell models, holds `rst_ni` low for 8 cycles and checks every control output of
 the reset table in the interface specification for 200 cycles after the release. It also
 compares them with the table's values during reset and the clearing sweep. For each group
 in `GATES_GROUPS` it runs `dp_smoke` on `tb_top` in Verilator, built with `DLN_GATES` and
 without the bound checkers, which need the RTL hierarchy. `make pnr` lays out the small build's blocks with the OpenROAD flow, which must
 be in `$FLOW_HOME`. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and Bitwuzla, eqy,
-Verible, Python 3 with NumPy and SciPy. The documents are in `doc/`: the interface
-specification, the microarchitecture, the filter bank design, the design review and the
-verification plan. The C register header is `sw/dln_regs.h`.
+Verible, Python 3 with NumPy and SciPy. The documents in `doc/` are the Delano-DBF
+interface specification, the Delano-DBF microarchitecture, Filter banks, Design review
+and Verification. The C register header is `sw/dln_regs.h`.
 
 ## Measured results
 
-Each figure is printed by the named test as a `MEASURE` line when `make test` runs it, and
-the coverage figures are printed by the report at the end of `make coverage`.
+Each figure is printed by the command in the last column. The top-level tests print theirs
+as `MEASURE` lines, and the coverage figures come from the report at the end of
+`make coverage`.
 
 | Figure | Target | Large build | Small build | Measured by |
 | --- | --- | --- | --- | --- |
@@ -105,6 +116,7 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | Commits every 50 us with shadow loads, all beams running: lost or repeated samples | none | none in 34,860 blocks | none in 17,430 blocks | `make top TEST=dp_soak` |
 | Commits every 50 us (re-points with the auxiliary set) while every beam adapts: lost or repeated samples | none | none in 4 x 17,726 blocks | none in 2 x 16,892 blocks | `make top TEST=adp_soak` |
 | Steered beam against the float model | -60 dB or better | -63.6 dB (worst beam) | -63.4 dB | `make top TEST=ctl_steer` |
+| Calibration, beamformer and bypassed canceller words against the exact formulas | none differ | none of 488,224, 365,880 and 121,880 | none of 72,440, 108,540 and 36,144 | `make top TEST=dp_exact` |
 | Analysis bank error, wideband | 70 dB below signal | 72.0 dB | 72.1 dB | `make unit-afb`, `make unit-afb_small` |
 | Synthesis bank reconstruction, wideband | 60 dB below signal | 75.1 dB | 75.1 dB | `make unit-sfb`, `make unit-sfb_small` |
 | Prototype aliasing and distortion | -65 dB or better | -88.7 dB, -92.1 dB | same table | `make proto` |
@@ -114,17 +126,19 @@ the coverage figures are printed by the report at the end of `make coverage`.
 | Output SINR after AUX_SEL is narrowed, then widened, then INPUT_SHIFT raised, each without a reset, below the optimum for the selection of the last restart, then 256 updates after a reset, below the optimum for the written selection | within 3 dB | 0.2 to 0.5 dB (full band), 0.3 to 1.3 dB (in band), then 0.3 to 0.5 dB, 0.7 to 1.1 dB | 0.1 to 0.4 dB (full band), 0.1 to 0.6 dB (in band), then 0.2 to 0.3 dB, 0.3 to 0.6 dB | `make top TEST=adp_sel_latch` |
 | Subbands held over 96 rounds of an R_FLOOR set between the solver's diagonals at INPUT_SHIFT 0 and 3, before and after the restart that takes INPUT_SHIFT 3 | as the float model predicts (none, then 31 to 64) | 0, then 32 to 64 | 0, then 38 to 64 | `make top TEST=adp_sel_latch` |
 | Output SINR after 256 updates, two CW interferers 1.8 MHz apart in one subband, below the optimum | within 3 dB | 0.8 to 1.0 dB (full band), 1.7 to 2.3 dB (in band) | 0.2 to 0.3 dB | `make top TEST=adp_twotone` |
+| Output SINR after 256 updates with users 16 dB stronger (about 27 dB in band), below the optimum, and its difference from a float RLS | within 3 dB of the optimum (missed, see Known issues), within 3 dB of the float RLS | not run | 4.8 to 6.8 dB (full band), 8.8 to 10.9 dB (in band) below the optimum, 0.3 to 0.6 dB below the float RLS | `make top TEST=adp_strong_user` |
 | Dip before the first post after a calibration commit that changes every phase, and SINR after it, below the optimum | within 3 dB after 256 updates | dip 16.6 to 20.5 dB, then 0.7 to 0.9 dB (full band), 1.5 to 1.9 dB (in band) | dip 17.8 to 19.4 dB, then 0.2 to 0.4 dB | `make top TEST=adp_calrestart` |
 | Dip before the first post after an element mask with the auxiliary weights unchanged, and SINR after it, below the optimum for the masked array | within 3 dB after 256 updates | dip 17.0 to 21.9 dB, then 3.3 to 4.1 dB (in band), missed | dip 24.9 to 27.5 dB, then 4.8 to 5.0 dB (in band), missed | `make top TEST=adp_mask` |
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
 | `SOLVER_STATUS.FAULT` cleared, read back to back on the APB port: adapt reset, auxiliary switch, calibration restart | within 2 cycles of the write, when the switching frame leaves the beamformer, 1 to 3 rounds after the restart frame | first read after the write, 63 cycles after frame T entered (bounds 15 and 110), 2.3 to 2.4 rounds after the restart frame entered | first read after the write, 53 cycles (bounds 15 and 107), 2.5 rounds | `make top TEST=adp_fault_clear` |
 | `COMMIT` or `CANCEL` write waiting through reset and the clearing sweep | completes 1 cycle after `INIT_DONE`, refused as the reference model decides | every request set up before `INIT_DONE` completes in the cycle after the first with `INIT_DONE` high, refused with `NO_TIME` or `CANCEL_NONE` | same | `make top TEST=ctl_reset_commit` |
-| RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 595 of 595 line points (100.0%), 500 of 501 branch points (99.8%) | merged into the same figure | `make coverage` |
+| RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 595 of 595 line points (100.0%), 501 of 501 branch points (100.0%) | merged into the same figure | `make coverage` |
 | Cover points of the test plan hit | every one, or listed with a reason | 56 of 56, none listed | merged into the same figure | `make coverage` |
 | Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.002 and +0.003 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
+| Back-substitution reciprocal, worst relative error against 1/r | 2^-13 (1.22e-4) or less | 7.05e-5 (mean -2.04e-5) | 6.35e-5 (mean -2.04e-5) | `make unit-qrd_bsub` |
 | Back-substitution solutions past the formats not saturated as specified | none | none of 2,401 weight parts | none of 1,205 | `make unit-qrd_bsub` |
 | Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +45 ps (worst unit, synthesis channel) | +45 ps (whole block, timed whole) | `make synth` |
-| Formal proofs of the deskew FIFO, skid buffer, commit controller, AXI loader and issue schedule | every property proved | 5 proofs, all unbounded, and their 5 cover tasks reached | the same proofs, at their own small sizes | `make formal` |
+| Formal proofs of the deskew FIFO, skid buffer, commit controller, AXI loader, issue schedule and restart settings | every property proved | 5 proofs, all unbounded, and their 5 cover tasks reached | the same proofs, at their own small sizes | `make formal` |
 | One-line RTL mutants caught | each killed, proved equivalent, or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived, none survive | the same table, whose tests are unit tests | `make mutants` |
 
 Synthesis with Yosys and timing with OpenSTA at 2170 ps on the ASAP7 slow corner
@@ -307,8 +321,9 @@ Slacks are in ps and cells exclude the macros. Every block was run with a core
 utilization of 40%, a placement density of 0.60 and a hold repair margin of 35 ps, unless
 its line in `syn/pnr/blocks.list` sets another value (sfb_ola_sum has a margin of 15 ps, and
 wbank and cordic_rot a utilization of 30%). The last column gives the top routing layer.
-A block that a unit above places as a macro now routes up to M6, and the blocks marked M7
-were laid out before that rule, so they must run again before a unit above can place them.
+A block that a unit above places as a macro routes up to M6, and the others up to M7.
+sfb_weight_lo was laid out up to M7 before that rule, so it must run again before the
+synthesis bank can place it.
 
 | Block | Top and parameters | Cells | Macros | Die area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Layers |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -318,25 +333,26 @@ were laid out before that rule, so they must run again before a unit above can p
 | ingress_lane | dln_ingress (N_ELEM=1) | 16,380 | 0 | 5,979 | 193.2 | 45.5 | 852.4 | 9.5 | 0 | 0 | M7 |
 | sfb_weight_lo | dln_sfb_ola_weight (FIRST_GROUP=0, N_GROUP=8) | 22,222 | 0 | 7,366 | 161.2 | 29.0 | 1223.2 | 4.1 | 0 | 0 | M7 |
 | sfb_weight_hi | dln_sfb_ola_weight (FIRST_GROUP=8, N_GROUP=8) | 22,913 | 0 | 7,557 | 272.0 | 33.0 | 1259.4 | 8.1 | 0 | 0 | M6 |
-| sfb_ola_sum | dln_sfb_ola_sum | 4,338 | 16 | 6,610 | 857.4 | 44.7 | 1310.7 | 7.2 | 0 | 0 | M7 |
+| sfb_ola_sum | dln_sfb_ola_sum | 4,338 | 16 | 6,610 | 848.3 | 47.8 | 1306.0 | 7.0 | 0 | 0 | M6 |
 | afb_half | dln_afb_branch_half | 30,029 | 0 | 10,227 | 91.6 | 53.8 | 958.7 | 14.8 | 0 | 0 | M6 |
 | power | dln_power (N_USER=2) | 34,516 | 0 | 11,831 | 413.5 | 81.0 | 1355.4 | 32.3 | 0 | 0 | M6 |
 | cordic_rot | dln_cordic_rot (WIDTH=32, ITER=27, PREROT=1) | 29,990 | 0 | 12,586 | 665.7 | 67.7 | 1248.0 | 24.2 | 0 | 0 | M6 |
+| sfb_skid | dln_sfb_skid | 13,034 | 0 | 5,095 | 951.5 | 56.4 | 1173.7 | 12.4 | 0 | 0 | M6 |
+| canc_cmac_reduced | dln_cmac_sum (N_TERM=2, CONJ=1) | 15,202 | 0 | 5,285 | 109.7 | 84.9 | 963.3 | 19.5 | 0 | 0 | M6 |
+| afb_fft | dln_afb_fft | 27,335 | 0 | 10,307 | 130.4 | 49.7 | 982.8 | 11.4 | 0 | 0 | M6 |
+| sfb_ifft | dln_ifft32 | 25,100 | 0 | 9,247 | 297.4 | 49.8 | 1284.3 | 12.8 | 0 | 0 | M6 |
 
-These ten blocks meet every check at both corners on the present RTL. afb_half, power and
-cordic_rot were laid out in the last run (`make pnr PNR_BLOCKS=<block> PNR_CORES=3`, two
-blocks at a time), the others in earlier runs. The other blocks have not been laid out to
-the end, for the reasons in the next table. Detailed routing took 30 to 70 minutes a block
-and up to 10 GB with three threads, so only two blocks can route at once beside other work
-on the 23 GB machine.
+These fourteen blocks meet every check at both corners on the present RTL. sfb_skid,
+sfb_ola_sum, canc_cmac_reduced, afb_fft and sfb_ifft were laid out in the last run (`make
+pnr PNR_BLOCKS=<block> PNR_CORES=3`, at most two detailed routes at a time), the others in
+earlier runs. The other blocks have not been laid out to the end, for the reasons in the
+next table. Detailed routing took 30 to 70 minutes a block and up to 12 GB with three
+threads, so only two blocks can route at once beside other work on the 23 GB machine.
 
 | Block | Top and parameters | Cells after synthesis | Status |
 | --- | --- | --- | --- |
 | wbank | dln_wbank (N_ELEM=8, N_USER=2, N_AUX=4) | 22,561 | missed after two attempts. At 40% utilization detailed placement failed on 64 buffers that found no row between the 73 macros. At 30% global routing ended with congestion (1,608 overflowed edges, most on M5 and M6, with 28% of the routing resources used up to M6) |
-| sfb_skid | dln_sfb_skid | 13,209 | met every check, routed up to M7, from the RTL before the skid buffer's admission moved to the cycle of a block's first write; not laid out from the present RTL |
-| afb_fft | dln_afb_fft | 27,335 | not run |
-| sfb_ifft | dln_ifft32 | 25,100 | not run |
-| comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | not run |
+| comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | placed and globally routed with no overflow, worst setup slack +274.2 ps at the slow corner after global routing. Detailed routing was not started, because the two route slots were taken until the end of the run |
 | cordic_vec | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=1) | 23,128 | floorplanned only |
 | cordic_vec_real | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=0) | 22,545 | floorplanned only |
 | cordic_rot_real | dln_cordic_rot (WIDTH=32, ITER=27, PREROT=0) | 28,228 | not run |
@@ -348,22 +364,42 @@ on the 23 GB machine.
 | ingress_cal | dln_ingress_cal | 8,062 | placed, not routed |
 | ingress | dln_ingress (N_ELEM=8) around 8 ingress_elem and 8 ingress_cal | 2,515 | placed around the abstracts of the placed sub-blocks, not routed, with -537 ps of setup slack after placement on the lane flush, which runs unregistered from one lane's overrun output through `dln_ingress` into every lane |
 | canc_cmac | dln_cmac_sum (N_TERM=4, CONJ=1) | 30,465 | not run |
-| canc_cmac_reduced | dln_cmac_sum (N_TERM=2, CONJ=1) | 15,202 | not run |
 | canc | dln_canc (N_USER=2, N_AUX=4) around 4 canc_cmac | 99,916 | over 40,000 cells, because its four weight RAMs of 4,096 bits are flip-flops, not run |
-| canc_reduced | dln_canc (N_USER=1, N_AUX=2) around 2 canc_cmac_reduced | 27,195 | waits for canc_cmac_reduced |
-| afb | dln_afb (N_ELEM=8) around 16 afb_half and 8 afb_fft, with 96 RAM macros | 13,747 | waits for afb_half and afb_fft |
+| canc_reduced | dln_canc (N_USER=1, N_AUX=2) around 2 canc_cmac_reduced | 27,195 | placed and globally routed. Detailed routing ran for over an hour beside the test run and had 4,879 violations left in its second pass when the run ended, so it was stopped |
+| afb | dln_afb (N_ELEM=8) around 16 afb_half and 8 afb_fft, with 96 RAM macros | 13,747 | floorplanned, then stopped to leave memory for a test run, not placed |
 | comb | dln_comb (N_ELEM=8, N_USER=2, N_AUX=4) around 12 cmac_sum | 9,646 | waits for cmac_sum, which is over 40,000 cells |
 | comb_reduced | dln_comb (N_ELEM=5, N_USER=2, N_AUX=4) around 12 cmac_sum_reduced | 7,918 | waits for cmac_sum_reduced |
-| sfb | dln_sfb (N_USER=2) around 2 each of sfb_ifft, sfb_weight_lo, sfb_weight_hi, sfb_ola_sum and sfb_skid | 2,429 | waits for sfb_ifft, and for sfb_weight_lo, sfb_ola_sum and sfb_skid to run again up to M6 |
-| qrd_bcell | dln_qrd_bcell around cordic_vec and cordic_vec_real | 5,104 | floorplanned around floorplan abstracts of its CORDICs, not placed |
+| sfb | dln_sfb (N_USER=2) around 2 each of sfb_ifft, sfb_weight_lo, sfb_weight_hi, sfb_ola_sum and sfb_skid | 2,429 | waits for sfb_weight_lo to run again up to M6 |
+| qrd_bcell | dln_qrd_bcell around cordic_vec and cordic_vec_real | 5,104 | floorplanned around floorplan abstracts of its CORDICs, not placed, because cordic_vec and cordic_vec_real have not been routed |
 | qrd_icell | dln_qrd_icell around cordic_rot and 2 cordic_rot_real | 14,584 | waits for cordic_rot and cordic_rot_real |
 | qrd | dln_qrd (N_USER=2, N_AUX=4) around qrd_bcell, 4 qrd_icell and qrd_bsub, with 20 RAM macros | 8,191 | waits for qrd_bcell, qrd_icell and qrd_bsub |
 | top | dln_top (N_ELEM=8, N_USER=2, N_AUX=4) around every unit | 17 | waits for the units |
 
-The cell counts of afb_fft, sfb_ifft and comb_ctrl come from the flow's synthesis of an
-earlier state of the RTL.
 The counts of the units laid out around sub-blocks were taken with synthesis alone
 (`PNR_TARGET=synth`).
+
+Every module of the small build is inside at least one block of `syn/pnr/blocks.list`.
+The modules in the next table are inside no block that has met every check yet. The
+table gives the smallest block that contains each and the reason. The others (the
+snapshot unit, the ingress at one element, the solver's forgetting-factor block, its
+gain block at INVERSE=1 and its rotation CORDIC at PREROT=1, the power meter, the
+analysis branch half and FFT, the inverse FFT, the skid buffer, the overlap-add weighting
+and sum blocks, and the beam sum module at the canceller's conjugated form) are inside a
+block that met every check.
+
+| Modules | Smallest block | Cells | Reason |
+| --- | --- | --- | --- |
+| `dln_top`, `dln_rst_sync` | top | 17 | waits for every unit |
+| `dln_sfb`, `dln_sfb_chan`, `dln_sfb_ola` | sfb | 2,429 | waits for sfb_weight_lo at M6 |
+| `dln_qrd_bcell`, `dln_qrd_gain` (INVERSE=0) | qrd_bcell | 5,104 | waits for cordic_vec and cordic_vec_real |
+| `dln_comb` | comb_ctrl | 31,477 | globally routed, not detail routed |
+| `dln_qrd`, `dln_qrd_array` | qrd | 8,191 | waits for its cells and for qrd_bsub, which is over 40,000 cells |
+| `dln_afb`, `dln_afb_branch` | afb | 13,747 | floorplanned only |
+| `dln_qrd_icell` | qrd_icell | 14,584 | waits for cordic_rot_real |
+| `dln_cordic_vec` | cordic_vec | 23,128 | floorplanned only |
+| `dln_wbank`, `dln_wbank_tables`, `dln_regfile`, `dln_axi_loader`, `dln_commit_ctrl`, `dln_ram_sp`, `dln_stat_counter` | wbank | 22,561 | missed after two attempts |
+| `dln_qrd_bsub`, `dln_recip` | qrd_bsub_reduced | 36,660 | not run |
+| `dln_canc` | canc_reduced | 27,195 | detailed routing stopped unfinished |
 
 The synthesis overlap-add (`dln_sfb_ola`, 45,560 cells whole) is laid out as its three
 sub-blocks, which together hold all of its logic: two tap-group weighting blocks of eight
@@ -408,8 +444,13 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
   22 dB (large build) and 25 to 28 dB (small build) until the first post after the solver's
   restart (up to 114 rounds), because the canceller keeps the weights solved for the old
   array until then (`make top TEST=adp_mask`). A calibration commit behaves the same way.
-- The 3 dB SINR target is met with users at about 11 dB in-band SNR. With a user at about
-  27 dB the block, like a float RLS, ends about 15 dB below the optimum after 256 updates.
+- The 3 dB SINR target is met with users at about 11 dB in-band SNR. With users 16 dB
+  stronger (about 27 dB) the small build ends 4.8 to 6.8 dB (full band) and 8.8 to 10.9 dB
+  (in band) below the optimum after 256 updates, because a strong user's chance correlation
+  with the auxiliary beams over a few hundred snapshots pulls the weights away. A float RLS
+  with the same settings and snapshot count ends nearly as far below, and the block stays
+  within 0.6 dB of it (`make top CFG=small TEST=adp_strong_user`). The large build has not
+  been run with users this strong.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
   but cannot drain the backlog while the stream runs. Every stall cycle adds a cycle of
   latency, and stalls totalling more than 48 cycles between drops or pauses lose a block
@@ -425,23 +466,28 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- Layout (`make pnr`, see Layout) is complete for ten of the small build's blocks, which
-  meet every check at both corners. The weight bank missed after two attempts: at 30%
-  utilization its global routing ends with 1,608 overflowed edges between its 73 macros
-  and 5,012 pins. afb_fft, sfb_ifft, comb_ctrl, cordic_vec, the CORDICs without
-  pre-rotation and the reduced sizes of the canceller, the beam sum and the
-  back-substitution have not been run, sfb_skid has not been laid out from the present
-  RTL, and the units laid out around sub-blocks wait on them. The top level waits on the
-  canceller, the beam sum and the back-substitution, which are over 40,000 cells at the
-  small build's size. `make pnr` therefore fails.
+- Layout (`make pnr`, see Layout) is complete for fourteen of the small build's blocks,
+  which meet every check at both corners, so `make pnr` fails. The weight bank missed
+  after two attempts: at 30% utilization its global routing ends with 1,608 overflowed
+  edges between its 73 macros and 5,012 pins. comb_ctrl was globally routed (+274.2 ps)
+  but not detail routed, canc_reduced's detailed routing was stopped unfinished, and
+  cordic_vec, cordic_vec_real, cordic_rot_real, qrd_bsub_reduced, cmac_sum_reduced and
+  canc_cmac have not been run, because each detailed route takes 30 to 70 minutes or more
+  and only two fit in memory at once. The units laid out around sub-blocks wait on those,
+  and the top level also waits on the canceller, the beam sum and the back-substitution,
+  which are over 40,000 cells at the small build's size. The modules that are in no
+  passing block are listed in Layout.
 - The ingress laid out around its lane blocks misses setup by 537 ps after placement,
   because the lane flush runs unregistered from one lane's overrun output through
   `dln_ingress` into every lane, which the blocks' port budgets do not allow for. The
   ingress synthesized whole meets timing.
-- Coverage misses one reachable branch, the saturation of the ingress gap-run counter,
-  because no test holds a lane in gaps for more than 65,535 cycles. Verilator gives package
-  functions no points and never counts an `if` arm that ends in `return`, so the saturation
-  arms of those functions (in the solver's back-substitution among them) are not measured.
-- The Newton-Raphson reciprocal of the back-substitution is biased low, by up to about 2.3
-  units in the last place of its 16-bit mantissa, so weights come out about 2.5e-5 small on
-  average. This is inside the 2^-13 the specification allows.
+- Verilator gives package functions no points and never counts an `if` arm that ends in
+  `return`, so the saturation arms of those functions (in the solver's back-substitution
+  among them) are not measured by `make coverage`.
+- The Newton-Raphson reciprocal of the back-substitution is biased low. Over the diagonals
+  inverted in `make unit-qrd_bsub` its error runs from -3.39 to +1.57 units in the last
+  place of its 16-bit mantissa, with a mean of -0.93 (relative error at most 7.1e-5, mean
+  -2.0e-5), so weights come out about 2e-5 small on average (fitted gain -2.0e-5 in the large
+  build and -2.1e-5 in the small build). This is inside the relative error of 2^-13 (1.2e-4)
+  that the microarchitecture document allows (Solver back-substitution), and the test
+  checks every reciprocal against it.
