@@ -4,8 +4,7 @@ Delano-DBF microarchitecture
 The block is one clock domain and one streaming pipeline. Every cycle after reset carries
 one sample slot through every unit on the main path, and no unit on that path applies
 backpressure. Flow control exists only at the element lanes, the beam outputs and the two
-firmware ports. This document describes the units and what passes between them. What is
-seen at the ports is specified in the interface specification.
+firmware ports. What is seen at the ports is specified in the interface specification.
 
 .. code-block:: text
 
@@ -258,8 +257,7 @@ diagonal, so the engine must not use it. A subband is held when a selected diago
 below ``r_floor_i``, or is zero or negative whatever ``R_FLOOR`` holds, so that a floor of
 zero never lets a zero diagonal reach the reciprocal. Its weights are then not used, and
 neither is any reciprocal of that diagonal. A positive diagonal equal to ``R_FLOOR`` is
-inverted. A beam that selects no auxiliary beam
-gets zero weights and is not held.
+inverted. A beam that selects no auxiliary beam gets zero weights and is not held.
 
 The rows are solved from the bottom up. Each diagonal is inverted by the shared
 Newton-Raphson unit (``dln_recip``), which returns a 16-bit mantissa and an exponent with

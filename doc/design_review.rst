@@ -139,8 +139,9 @@ Later changes
 Four later changes to the plan were reviewed in the same way: lane slip detection after
 release, weight tables in register-file macros, a solver restart on mask and
 calibration commits, and adaptation settings that take effect at a beam's restart. The
-cases LC-1 to LC-6 come from that review, and LC-7 from a later top-level test of the
-stated modem stall. The cases marked F were
+cases LC-1 to LC-5 come from that review, LC-6 from reading the RTL of the third change
+against the specification, and LC-7 from a later top-level test of the stated modem
+stall. The cases marked F were
 found by reading the first complete RTL and its results, and led to those changes.
 
 .. list-table::
@@ -175,11 +176,13 @@ found by reading the first complete RTL and its results, and led to those change
    * - LC-3
      - A mask applied at ``T`` reaches the beamformer in frames ``T / 16`` to
        ``T / 16 + 14`` through the analysis bank's history, so restarted problems can
-       start from a snapshot with the failed element.
+       start from a snapshot with the failed element. Because skipped snapshots are not
+       updates, a window can also post weights that rest on the diagonal loading alone.
      - medium
      - The restart takes effect at frame ``T / 16 + 15`` of the commit's generation, and
        snapshots of the frames between are skips. A re-sync before that frame cancels the
-       restart.
+       restart. The solver counts the applied updates of each problem, and a subband with
+       fewer than 32 is held in a post.
      - ``unit-snap`` (settling frames, restart frame, runs ended by a re-sync, other
        generations with matching tags), ``unit-qrd`` (update count), ``adp_mask``,
        ``adp_calrestart``

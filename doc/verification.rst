@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified at two levels. Each unit has a self-checking testbench in
+The block is tested at two levels. Each unit has a self-checking testbench in
 ``dv/unit/<unit>`` that compares the unit, cycle by cycle or sample by sample, with a
 behavioural model or a NumPy model written from the specification, and binds a checker
 module with the unit's concurrent assertions. The top-level testbench in ``dv/top`` drives
@@ -10,10 +10,11 @@ transaction-level reference model in SystemVerilog (``dv/top/dln_ref_model.sv``)
 subband-varying weights, with the float filter bank in ``dv/py/dln_fbank.py``. The top-level
 tests were written from the interface specification without reading the RTL.
 
-Every test runs with assertions on, from random initial state, on its own fixed seed listed in
-``dv/top/tests.list``. The top-level testbench also binds the unit checkers of the
-ingress, analysis bank, beamformer, snapshot unit, solver, canceller, power meter, synthesis bank
-and weight bank, so their assertions (one weight epoch per frame at the beamformer and
+Every test runs with assertions on and from random initial state, on fixed seeds. A
+top-level test takes its seed from ``dv/top/tests.list``, and a unit test uses its own. The
+top-level testbench also binds the unit checkers of the ingress, analysis bank, beamformer,
+snapshot unit, solver, canceller, power meter, synthesis bank and weight bank, so their
+assertions (one weight epoch per frame at the beamformer and
 canceller outputs among them) hold in every top-level test. ``make test`` runs them all
 and ends with a pass and fail count. It runs ``TEST_JOBS`` tests at a time (every core by
 default). The unit tests start while the two top-level testbenches build, and the adaptive
@@ -236,7 +237,6 @@ Top-level tests
    * - ``ctl_steer``
      - both
      - Steered beams from the scene and host models against the float chain
-
    * - ``adp_converge``
      - both
      - Two interferers 30 dB above the noise, output SINR against the optimum for the same
@@ -360,7 +360,8 @@ frame, and the canceller outputs from those expected beam sums. Words are matche
 generation, frame tag and slot, so the check does not depend on the latency of a unit.
 ``dv/py/check_dp_exact.py`` then repeats the comparison with its own NumPy implementation
 of the three formulas, and it fails unless it finds the same number of differences as the
-SV model. The taps are not bound in the gate-level runs.
+SV model. The taps are not bound in the gate-level runs. The figures below come from
+``make top TEST=dp_exact`` on the seeds of ``dv/top/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -405,6 +406,86 @@ of the arithmetic open. The ports are therefore still compared with the float ch
    * - Canceller of an adapting beam
      - The weights, which come from the CORDIC solver, whose word widths, iteration count and
        gain constants are given only approximately, and the frame on which a post switches
+
+Unit tests
+----------
+
+Each unit test runs with ``make unit-<name>``, with the unit's checker bound. A test
+marked for both builds instantiates the unit at both sizes and runs them in turn in one
+simulation. The filter bank tests are described in the Filter banks document (Results and
+Synthesis results), and the back-substitution test in the next section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Checks
+   * - ``unit-ingress``
+     - large
+     - Every output sample, count and flag against a behavioural model of the unit:
+       alignment at skews of 24 and 31, an overrun at a skew of 32 and the restart, gaps
+       and link drops, a gap run past the run counter's range, the calibration multiply,
+       calibration and mask commits at ``T``, sync pulses while running and during
+       alignment, every case of the slip check, a reset in mid-traffic and a random soak.
+       It prints the pipeline latency (``MEASURE ingress_latency_cycles``)
+   * - ``unit-afb``, ``unit-afb_small``
+     - large, small
+     - Subband samples against a float model of the analysis formula over four timelines
+   * - ``unit-comb``
+     - both
+     - Beam sums of every beam and subband against the formula, clipped and unclipped,
+       user and auxiliary commits applied on the frame tag and generation (a matching tag
+       of an old generation switches nothing), auxiliary change masks, a re-sync and a
+       reset in mid-traffic. It prints the latency
+   * - ``unit-snap``
+     - both
+     - Issue schedule, chosen frames, snapshots, skips and restart pulses against the
+       unit's rules: saturated samples and invalid frames, input shifts and selections
+       taken at each kind of restart, beam resets and auxiliary switches with partial
+       change masks, calibration and mask restarts at and past the merge bound, re-syncs
+       through settling and restart frames, a phase sweep between the capture and issue
+       rounds, two tones three turns apart per round, and a reset in mid-traffic
+   * - ``unit-qrd``
+     - large
+     - The solver on the full pass schedule against a float QR-RLS model: which windows
+       post, subbands held by ``R_FLOOR`` and by the 32-update threshold, the posted
+       weights, R and z after the last round, noise-subspace diagonals at
+       ``LAMBDA_SHIFT`` 12, a CORDIC overflow fault, resets inside a capture window, the
+       reset released at ten phases of the round, and both CORDICs against exact
+       rotations
+   * - ``unit-qrd_bsub``
+     - both
+     - See Back-substitution test
+   * - ``unit-canc``
+     - both
+     - Canceller outputs against the formula, a post that holds the subband of one lane
+       and flips the other, zeroing and a post on one frame start, bypass, weights solved
+       for a partial selection, ``AUX_SEL`` written without a reset and taken at each kind
+       of restart, random requests and a reset in mid-traffic. It prints the latency
+   * - ``unit-sfb``, ``unit-sfb_small``
+     - large, small
+     - Beat stream against the float synthesis formula and the original input, block
+       delivery, drops and sideband
+   * - ``unit-ifft32``
+     - both (no build parameter)
+     - The inverse FFT alone, bit for bit against a NumPy model of its stage arithmetic
+   * - ``unit-power``
+     - both
+     - Every report against the power sums of aligned windows of valid frames of one
+       generation, with fill frames, a frame cut short by a release, invalid frames,
+       full-scale data, ``POWER_FRAMES`` writes at random points and, in the small build,
+       one window of the longest length
+   * - ``unit-wbank``
+     - both
+     - Register file, loader and commit controller against a reference model of the
+       firmware ports: reset and the clearing sweep, register fields, unmapped addresses,
+       AXI reads, loads of every target, single beats and bursts inside a row, refused
+       bursts, every commit refusal, the lead boundary, applied commits, cancels, mask and
+       ``AUX_CHANGED`` capture, re-syncs, requests that meet in one cycle, counters and
+       interrupts, the time latch, random traffic and a reset in mid-traffic. Its
+       ``check.py`` compares ``sw/dln_regs.h`` with the register map of the interface
+       specification
 
 Back-substitution test
 ----------------------
@@ -530,8 +611,8 @@ Filter bank tests in the small build
 ``unit-afb`` and ``unit-sfb`` (see the Filter banks document) with the small build's
 parameters, 8 elements and 2 user beams. Each of their folders holds a top module that
 sets the testbench's parameter, a file list that passes the value on with ``-G`` and
-names the large test's files, and scripts that call the large test's own ``prep.py`` and
-``check.py`` with that value. ``prep.py`` stops if the file list and ``rtl/dln_small.f``
+names the large test's files, and scripts that call the large test's own ``prep.py`` (and
+``check.py`` in the synthesis bank test) with that value. ``prep.py`` stops if the file list and ``rtl/dln_small.f``
 disagree, and the testbench fails if the stimulus was written for another number of
 elements or beams. The timelines, resets, re-syncs and sink phases are the same as in the
 large build.
@@ -552,7 +633,7 @@ Formal proofs
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal/<name>``. Each harness
 instantiates one unmodified RTL module, at reduced parameters where it has them, drives its
 inputs freely within the rules that the module's neighbours keep, and states the properties
-as immediate assertions. Reset can be asserted in any cycle. Every proof is unbounded: it closes by
+as immediate assertions. Reset can be asserted in any cycle. Every proof is unbounded. It closes by
 k-induction at the depth given below, helped by invariants (the ``h_`` assertions) that tie
 the harness counters to the module's pointers and entries. A cover task per harness reaches a
 delivered tracked entry, a full buffer, a cancel or a second pass, so that the assertions are
@@ -659,7 +740,7 @@ Mutants
 The mutant table checks that the tests catch faults in the logic they cover. It holds 30
 deliberate one-line faults in the RTL, each with the test that must catch it. A fault is
 only ever applied to a copy of ``rtl/``, never to the product RTL. ``dv/mutants/table.tsv``
-gives for every row the file and line, the class (control or data), the operator, the
+gives for every row the file and line, the kind (control or data), the operator, the
 test, the old and new text, the result of the last run and, for a waived row, the reason.
 
 Run the table with ``make mutants``. For every row, ``scripts/mutants.py`` copies ``rtl/``
@@ -743,6 +824,8 @@ adds rows until each class has 15 again. Commit the draw before you run it.
 
 Results
 ~~~~~~~
+
+The last run of ``make mutants`` gave these results, by the test that each row names.
 
 .. list-table::
    :header-rows: 1
@@ -830,7 +913,7 @@ back-substitution test, whose bias check kills it.
 
 After later RTL changes five rows lost their lines (m20, m24, m27, m29 and m30, now in
 ``dv/mutants/retired.tsv``) and m31 to m35 were drawn in their place. m31, m33, m34 and
-m35 are killed. m32 lowers the positive clip limit of an inverse FFT stage product by one
+m35 were killed. m32 lowers the positive clip limit of an inverse FFT stage product by one
 bit. It survived the synthesis bank test, which never drives a stage product to that
 limit, so its row now names the inverse FFT unit test (``make unit-ifft32``), which kills
 it. That test drives ``dln_ifft32`` alone with full-scale corner frames (every part at
@@ -1145,8 +1228,7 @@ Continuous integration
 CI runs ``make check``, which runs ``make lint elab coverage formal mutants``, so the test
 suite runs once, on the instrumented builds. The aim is half an hour on an 8-core machine.
 ``make lint elab`` runs beside ``make coverage`` and ``make formal`` beside ``make mutants``,
-because the suite and
-the mutants leave cores idle while their longest tests finish. Each pair must pass before
+because the suite and the mutants leave cores idle while their longest tests finish. Each pair must pass before
 the next starts. Each stage uses the cores as follows.
 
 * ``make coverage`` builds the two top-level testbenches in the background while the unit
