@@ -137,11 +137,10 @@ Later changes
 -------------
 
 Four later changes to the plan were reviewed in the same way: lane slip detection after
-release, weight tables in register-file macros, a solver restart on mask and
-calibration commits, and adaptation settings that take effect at a beam's restart. The
-cases LC-1 to LC-5 come from that review, LC-6 from reading the RTL, which led to the fourth
-change, and LC-7 from a later top-level test of the stated modem
-stall. The cases marked F were
+release, weight tables in register-file macros, a solver restart on mask and calibration
+commits, and adaptation settings that take effect at a beam's restart. The cases LC-1 to
+LC-5 come from that review, LC-6 from reading the RTL, which led to the fourth change,
+and LC-7 from a later top-level test of the stated modem stall. The cases marked F were
 found by reading the first complete RTL and its results, and led to those changes.
 
 .. list-table::
