@@ -269,11 +269,13 @@ Top-level tests
      - Two CW interferers 1.8 MHz apart in one subband, SINR against the optimum after 256
        updates
    * - ``adp_strong_user``
-     - small
+     - both
      - The scene of ``adp_converge`` with every user 16 dB stronger (about 27 dB in band).
        The SINR after 256 updates is reported against the optimum and judged against a
        float RLS with the same forgetting factor, loading and update count, which it must
-       not trail by more than 3 dB
+       not trail by more than 3 dB. In the large build the beams end 13.0 to 15.3 dB (full
+       band) and 17.7 to 20.0 dB (in band) below the optimum, and from 0.4 dB above to
+       0.6 dB below the float RLS
    * - ``adp_fault``
      - both
      - A burst below full scale on an auxiliary beam's direction that overflows the solver
