@@ -126,7 +126,7 @@ as `MEASURE` lines, and the coverage figures come from the report at the end of
 | Output SINR after AUX_SEL is narrowed, then widened, then INPUT_SHIFT raised, each without a reset, below the optimum for the selection of the last restart, then 256 updates after a reset, below the optimum for the written selection | within 3 dB | 0.2 to 0.5 dB (full band), 0.3 to 1.3 dB (in band), then 0.3 to 0.5 dB, 0.7 to 1.1 dB | 0.1 to 0.4 dB (full band), 0.1 to 0.6 dB (in band), then 0.2 to 0.3 dB, 0.3 to 0.6 dB | `make top TEST=adp_sel_latch` |
 | Subbands held over 96 rounds of an R_FLOOR set between the solver's diagonals at INPUT_SHIFT 0 and 3, before and after the restart that takes INPUT_SHIFT 3 | as the float model predicts (none, then 31 to 64) | 0, then 32 to 64 | 0, then 38 to 64 | `make top TEST=adp_sel_latch` |
 | Output SINR after 256 updates, two CW interferers 1.8 MHz apart in one subband, below the optimum | within 3 dB | 0.8 to 1.0 dB (full band), 1.7 to 2.3 dB (in band) | 0.2 to 0.3 dB | `make top TEST=adp_twotone` |
-| Output SINR after 256 updates with users 16 dB stronger (about 27 dB in band), below the optimum, and its difference from a float RLS | within 3 dB of the optimum (missed, see Known issues), within 3 dB of the float RLS | not run | 4.8 to 6.8 dB (full band), 8.8 to 10.9 dB (in band) below the optimum, 0.3 to 0.6 dB below the float RLS | `make top TEST=adp_strong_user` |
+| Output SINR after 256 updates with users 16 dB stronger (about 27 dB in band), below the optimum, and its difference from a float RLS | within 3 dB of the optimum (missed, see Known issues), within 3 dB of the float RLS | 13.0 to 15.3 dB (full band), 17.7 to 20.0 dB (in band) below the optimum, from 0.4 dB above to 0.6 dB below the float RLS | 4.8 to 6.8 dB (full band), 8.8 to 10.9 dB (in band) below the optimum, 0.3 to 0.6 dB below the float RLS | `make top TEST=adp_strong_user` |
 | Dip before the first post after a calibration commit that changes every phase, and SINR after it, below the optimum | within 3 dB after 256 updates | dip 16.6 to 20.5 dB, then 0.7 to 0.9 dB (full band), 1.5 to 1.9 dB (in band) | dip 17.8 to 19.4 dB, then 0.2 to 0.4 dB | `make top TEST=adp_calrestart` |
 | Dip before the first post after an element mask with the auxiliary weights unchanged, and SINR after it, below the optimum for the masked array | within 3 dB after 256 updates | dip 17.0 to 21.9 dB, then 3.3 to 4.1 dB (in band), missed | dip 24.9 to 27.5 dB, then 4.8 to 5.0 dB (in band), missed | `make top TEST=adp_mask` |
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
@@ -446,11 +446,15 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
   array until then (`make top TEST=adp_mask`). A calibration commit behaves the same way.
 - The 3 dB SINR target is met with users at about 11 dB in-band SNR. With users 16 dB
   stronger (about 27 dB) the small build ends 4.8 to 6.8 dB (full band) and 8.8 to 10.9 dB
-  (in band) below the optimum after 256 updates, because a strong user's chance correlation
-  with the auxiliary beams over a few hundred snapshots pulls the weights away. A float RLS
-  with the same settings and snapshot count ends nearly as far below, and the block stays
-  within 0.6 dB of it (`make top CFG=small TEST=adp_strong_user`). The large build has not
-  been run with users this strong.
+  (in band) below the optimum after 256 updates, and the large build 13.0 to 15.3 dB and
+  17.7 to 20.0 dB, because the users in the snapshots pull the weights away from the
+  interference-only solution. A float RLS with the same settings and snapshot count ends
+  as far below, and the block stays within 0.6 dB of it in both builds (`make top
+  TEST=adp_strong_user`). In the large build the Wiener solution over the same window with
+  the users present also reaches only 6.6 to 7.9 dB of SINR, so the loss comes from the
+  data, not the arithmetic. Whether the users' chance correlation with the auxiliary beams
+  or their leakage into them (38 to 58 dB below the main beam) dominates has not been
+  separated.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
   but cannot drain the backlog while the stream runs. Every stall cycle adds a cycle of
   latency, and stalls totalling more than 48 cycles between drops or pauses lose a block
