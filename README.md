@@ -450,11 +450,8 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
   17.7 to 20.0 dB, because the users in the snapshots pull the weights away from the
   interference-only solution. A float RLS with the same settings and snapshot count ends
   as far below, and the block stays within 0.6 dB of it in both builds (`make top
-  TEST=adp_strong_user`). In the large build the Wiener solution over the same window with
-  the users present also reaches only 6.6 to 7.9 dB of SINR, so the loss comes from the
-  data, not the arithmetic. Whether the users' chance correlation with the auxiliary beams
-  or their leakage into them (38 to 58 dB below the main beam) dominates has not been
-  separated.
+  TEST=adp_strong_user`). Whether the users' chance correlation with the auxiliary beams
+  or their leakage into them dominates has not been separated.
 - Each beam stream runs at the port's full rate, so the skid buffer can absorb modem stalls
   but cannot drain the backlog while the stream runs. Every stall cycle adds a cycle of
   latency, and stalls totalling more than 48 cycles between drops or pauses lose a block
