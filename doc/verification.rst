@@ -168,9 +168,12 @@ Top-level tests
        saturation, dropped blocks, posts, held subbands, skips)
    * - ``ctl_power``
      - both
-     - Beam powers at the beamformer and canceller outputs against the float chain for 1024-
-       and 64-frame measurements, report time, a length change and a re-sync in mid-measurement,
-       and the canceller output of an adapting beam against the least-squares residual
+     - Every reported ``POWER_MAIN`` and ``POWER_CANC`` equal to the truncated mean of
+       ``re^2 + im^2`` over the tapped canceller input and output words of its frames, which
+       must all be tapped whole in one generation, for 1024- and 64-frame measurements. The
+       beamformer powers against the float chain, report time, a length change and a re-sync
+       in mid-measurement, and the canceller output of an adapting beam against the
+       least-squares residual
    * - ``ctl_axi_read``
      - both
      - Reads answered with SLVERR beats

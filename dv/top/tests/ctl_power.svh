@@ -1,7 +1,16 @@
-// Power meter: reported beam powers against the float chain, report timing, length changes,
-// a re-sync, and the canceller output while beam 0 adapts
+// Power meter: reported beam powers against the tapped canceller words and the float chain,
+// report timing, length changes, a re-sync, and the canceller output while beam 0 adapts
 
 class ctl_power extends ctl_map;
+  // Tapped powers of one frame at the canceller input and output
+  typedef struct {
+    bit [15:0] main_slots;
+    bit [15:0] canc_slots;
+    int repeats;
+    longint unsigned main_sum[MAX_USER];
+    longint unsigned canc_sum[MAX_USER];
+  } frame_power_t;
+
   int signal_lane;
   int interferer_lane;
   int half_lane;
@@ -11,6 +20,9 @@ class ctl_power extends ctl_map;
   bit [31:0] last_tag = 0;
   bit [MAX_USER-1:0] enabled = '0;
   longint converged_from = 64'sh7FFF_FFFF_FFFF_FFFF;
+  frame_power_t frame_power[longint];
+  int exact_compared = 0;
+  int exact_mismatches = 0;
 
   virtual function string name();
     return "ctl_power";
@@ -71,6 +83,7 @@ class ctl_power extends ctl_map;
         dln_report::check_eq(canc_power[u], main_power[u], $sformatf(
                              "%s: POWER_CANC[%0d] of a beam that does not adapt", label, u));
     end
+    check_exact(label, frames_log2, expected_tag, main_power, canc_power);
     dln_report::note($sformatf(
                      "%s: tag %0d, 2^%0d frames, POWER_MAIN %0d %0d, POWER_CANC %0d %0d",
                      label,
@@ -85,6 +98,136 @@ class ctl_power extends ctl_map;
     reports++;
     if (log_values) log_report(expected_tag, frames_log2, main_power, canc_power);
   endtask
+
+  // Frame key: generation and tag, as the taps give them
+  static function longint frame_key(bit [3:0] gen, longint tag);
+    return {gen, 60'(tag)};
+  endfunction
+
+  static function longint unsigned word_power(bit [31:0] word);
+    longint re = longint'($signed(word[15:0]));
+    longint im = longint'($signed(word[31:16]));
+    return longint'(re * re + im * im);
+  endfunction
+
+  // Move the tapped beam words into per-frame sums and drop the other stages' words
+  function void take_taps();
+    frame_power_t empty;
+    foreach (dln_tap_pkg::comb_log[i]) begin
+      dln_tap_pkg::dln_tap_slot_t at = dln_tap_pkg::comb_log[i].at;
+      longint key = frame_key(at.gen, longint'(at.tag));
+      if (!frame_power.exists(key)) frame_power[key] = empty;
+      if (frame_power[key].main_slots[at.slot]) begin
+        frame_power[key].repeats++;
+        continue;
+      end
+      frame_power[key].main_slots[at.slot] = 1'b1;
+      for (int u = 0; u < env.n_user; u++)
+      for (int l = 0; l < N_LANE; l++)
+      frame_power[key].main_sum[u] += word_power(dln_tap_pkg::comb_log[i].data[u][l]);
+    end
+    foreach (dln_tap_pkg::canc_log[i]) begin
+      dln_tap_pkg::dln_tap_slot_t at = dln_tap_pkg::canc_log[i].at;
+      longint key = frame_key(at.gen, longint'(at.tag));
+      if (!frame_power.exists(key)) frame_power[key] = empty;
+      if (frame_power[key].canc_slots[at.slot]) begin
+        frame_power[key].repeats++;
+        continue;
+      end
+      frame_power[key].canc_slots[at.slot] = 1'b1;
+      for (int u = 0; u < env.n_user; u++)
+      for (int l = 0; l < N_LANE; l++)
+      frame_power[key].canc_sum[u] += word_power(dln_tap_pkg::canc_log[i].data[u][l]);
+    end
+    dln_tap_pkg::clear();
+  endfunction
+
+  // Keep the tap logs short while the test runs
+  task drain_taps();
+    forever begin
+      env.wait_cycles(512);
+      take_taps();
+    end
+  endtask
+
+  // Reported powers against the mean of re^2 + im^2 over the tapped words of the measurement
+  function void check_exact(string label, int frames_log2, longint tag,
+                            bit [31:0] main_power[MAX_USER], bit [31:0] canc_power[MAX_USER]);
+    longint unsigned main_total[MAX_USER];
+    longint unsigned canc_total[MAX_USER];
+    int generation = -1;
+    int whole = 0;
+    take_taps();
+
+    // Find the one generation that holds the first frame
+    for (int g = 0; g < 16; g++) begin
+      if (!frame_power.exists(frame_key(4'(g), tag))) continue;
+      void'(dln_report::check(generation < 0, $sformatf(
+                              "%s: frame %0d tapped in generations %0d and %0d",
+                              label,
+                              tag,
+                              generation,
+                              g
+                              )));
+      generation = g;
+    end
+    if (!dln_report::check(generation >= 0, $sformatf(
+                           "%s: first frame %0d of the reported measurement never tapped valid",
+                           label,
+                           tag
+                           )))
+      return;
+
+    // Add up every frame of the measurement, which must be whole and of one generation
+    foreach (main_total[u]) begin
+      main_total[u] = 0;
+      canc_total[u] = 0;
+    end
+    for (longint frame = 0; frame < (longint'(1) << frames_log2); frame++) begin
+      longint key = frame_key(4'(generation), tag + 16 * frame);
+      if (!frame_power.exists(key)) continue;
+      if (frame_power[key].main_slots == 16'hFFFF && frame_power[key].canc_slots == 16'hFFFF &&
+          frame_power[key].repeats == 0)
+        whole++;
+      for (int u = 0; u < env.n_user; u++) begin
+        main_total[u] += frame_power[key].main_sum[u];
+        canc_total[u] += frame_power[key].canc_sum[u];
+      end
+    end
+    if (!dln_report::check(whole == (1 << frames_log2), $sformatf(
+                           "%s: %0d of the %0d frames from tag %0d tapped whole in generation %0d",
+                           label,
+                           whole,
+                           1 << frames_log2,
+                           tag,
+                           generation
+                           )))
+      return;
+
+    // Compare the truncated means
+    for (int u = 0; u < env.n_user; u++) begin
+      longint unsigned main_expected = main_total[u] >> (frames_log2 + 5);
+      longint unsigned canc_expected = canc_total[u] >> (frames_log2 + 5);
+      exact_compared += 2;
+      if (main_power[u] != main_expected || canc_power[u] != canc_expected) begin
+        exact_mismatches++;
+        dln_report::error($sformatf(
+                          "%s: tag %0d, 2^%0d frames, beam %0d: POWER_MAIN %0d, expected %0d (sum %0d), POWER_CANC %0d, expected %0d (sum %0d)",
+                          label,
+                          tag,
+                          frames_log2,
+                          u,
+                          main_power[u],
+                          main_expected,
+                          main_total[u],
+                          canc_power[u],
+                          canc_expected,
+                          canc_total[u]
+                          ));
+      end
+      dln_report::checks++;
+    end
+  endfunction
 
   // One line per report for the float check, and the element samples the report covers
   task log_report(longint tag, int frames_log2, bit [31:0] main_power[MAX_USER],
@@ -174,6 +317,16 @@ class ctl_power extends ctl_map;
     env.lanes.mark_all(mark_at);
     env.reset();
     env.wait_init();
+    env.tap_clear();
+    void'(dln_report::check(dln_tap_pkg::comb_taps == 1 && dln_tap_pkg::canc_taps == 1, $sformatf(
+                            "stage taps bound %0d and %0d times, expected once each",
+                            dln_tap_pkg::comb_taps,
+                            dln_tap_pkg::canc_taps
+                            )));
+    dln_tap_pkg::capture = 1'b1;
+    fork
+      drain_taps();
+    join_none
     build_map();
     expect_reg(REG_POWER_FRAMES, 10, "POWER_FRAMES after reset");
     for (int u = 0; u < env.n_user; u++) begin
@@ -246,6 +399,13 @@ class ctl_power extends ctl_map;
     for (int i = 0; i < 3; i++) wait_report($sformatf("adapted %0d", i), 6, tag + 1024 * i);
     $fclose(reports_fd);
     $fclose(windows_fd);
+    dln_tap_pkg::capture = 1'b0;
+
+    // Check that every report was compared exactly
+    dln_report::measure("power_exact_compared", real'(exact_compared));
+    dln_report::measure("power_exact_mismatches", real'(exact_mismatches));
+    dln_report::check_eq(exact_compared, 2 * env.n_user * reports,
+                         "power registers compared with the tapped sums");
     dln_report::measure("power_cycles", real'(longint'(env.cycle()) - started));
   endtask
 endclass
