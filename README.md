@@ -15,7 +15,7 @@ released, because its layout sign-off (`make pnr`) does not pass yet:
 | --- | --- |
 | `make check` (CI) | passes |
 | `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | met on the present RTL in three runs: every unit at positive slack (worst 45 ps) and the whole small build timed whole at 45 ps. The one target that fails is the timing of the gate-level netlist as a whole (`top_small_units`), which runs out of memory and is not a sign-off figure (see Measured results) |
-| `make pnr`, every block of the small build routed and timed at both corners | fails: 14 blocks met every check, the weight bank missed after two attempts, and the others were not run to the end, or wait on sub-blocks that were not (see Layout and Known issues) |
+| `make pnr`, every block of the small build routed and timed at both corners | fails: 16 blocks met every check, the weight bank missed after two attempts, and the others were not run to the end, or wait on sub-blocks that were not (see Layout and Known issues) |
 | `make gates`, the small build's netlist at gate level | every cell of the present netlist passed both runs (see Measured results) |
 
 ```
@@ -320,7 +320,8 @@ snapshot unit and the ingress lane missed hold on output ports by about 20 ps wi
 Slacks are in ps and cells exclude the macros. Every block was run with a core
 utilization of 40%, a placement density of 0.60 and a hold repair margin of 35 ps, unless
 its line in `syn/pnr/blocks.list` sets another value (sfb_ola_sum has a margin of 15 ps, and
-wbank and cordic_rot a utilization of 30%). The last column gives the top routing layer.
+wbank and cordic_rot a utilization of 30%, which canc_reduced's line also sets for a run
+not yet made). The last column gives the top routing layer.
 A block that a unit above places as a macro routes up to M6, and the others up to M7.
 sfb_weight_lo was laid out up to M7 before that rule, so it must run again before the
 synthesis bank can place it.
@@ -341,23 +342,25 @@ synthesis bank can place it.
 | canc_cmac_reduced | dln_cmac_sum (N_TERM=2, CONJ=1) | 15,202 | 0 | 5,285 | 109.7 | 84.9 | 963.3 | 19.5 | 0 | 0 | M6 |
 | afb_fft | dln_afb_fft | 27,335 | 0 | 10,307 | 130.4 | 49.7 | 982.8 | 11.4 | 0 | 0 | M6 |
 | sfb_ifft | dln_ifft32 | 25,100 | 0 | 9,247 | 297.4 | 49.8 | 1284.3 | 12.8 | 0 | 0 | M6 |
+| comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | 0 | 11,027 | 337.9 | 69.6 | 1302.6 | 27.7 | 0 | 0 | M7 |
+| qrd_bsub_reduced | dln_qrd_bsub (N_USER=2, N_AUX=2) | 36,660 | 0 | 12,959 | 463.6 | 68.2 | 1290.3 | 33.5 | 0 | 0 | M7 |
 
-These fourteen blocks meet every check at both corners on the present RTL. sfb_skid,
-sfb_ola_sum, canc_cmac_reduced, afb_fft and sfb_ifft were laid out in the last run (`make
-pnr PNR_BLOCKS=<block> PNR_CORES=3`, at most two detailed routes at a time), the others in
-earlier runs. The other blocks have not been laid out to the end, for the reasons in the
-next table. Detailed routing took 30 to 70 minutes a block and up to 12 GB with three
-threads, so only two blocks can route at once beside other work on the 23 GB machine.
+These sixteen blocks meet every check at both corners on the present RTL. comb_ctrl and
+qrd_bsub_reduced were laid out in the last run, each first to global routing (`make pnr
+PNR_BLOCKS=<block> PNR_TARGET=grt PNR_CORES=2`) and then to the end (`PNR_CORES=3`), with
+at most two detailed routes at a time. The others were laid out in earlier runs on the
+same RTL. The other blocks have not been laid out to the end, for the reasons in the next
+table. Detailed routing took 30 to 80 minutes a block and up to 12 GB with three threads
+(comb_ctrl 64 minutes and 9.7 GB, qrd_bsub_reduced 80 minutes and 11.3 GB), so only two
+blocks can route at once beside other work on the 23 GB machine.
 
 | Block | Top and parameters | Cells after synthesis | Status |
 | --- | --- | --- | --- |
 | wbank | dln_wbank (N_ELEM=8, N_USER=2, N_AUX=4) | 22,561 | missed after two attempts. At 40% utilization detailed placement failed on 64 buffers that found no row between the 73 macros. At 30% global routing ended with congestion (1,608 overflowed edges, most on M5 and M6, with 28% of the routing resources used up to M6) |
-| comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | placed and globally routed with no overflow, worst setup slack +274.2 ps at the slow corner after global routing. Detailed routing was not started, because the two route slots were taken until the end of the run |
 | cordic_vec | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=1) | 23,128 | floorplanned only |
 | cordic_vec_real | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=0) | 22,545 | floorplanned only |
 | cordic_rot_real | dln_cordic_rot (WIDTH=32, ITER=27, PREROT=0) | 28,228 | not run |
 | qrd_bsub | dln_qrd_bsub (N_USER=2, N_AUX=4) | 54,492 | over 40,000 cells, not run |
-| qrd_bsub_reduced | dln_qrd_bsub (N_USER=2, N_AUX=2) | 36,660 | not run |
 | cmac_sum | dln_cmac_sum (N_TERM=8, CONJ=0) | 60,417 | over 40,000 cells, not run |
 | cmac_sum_reduced | dln_cmac_sum (N_TERM=5, CONJ=0) | 38,571 | not run |
 | ingress_elem | dln_ingress_lane (FIFO_DEPTH=32, MARK_PHASE_W=15) | 6,582 | placed, not routed |
@@ -365,7 +368,7 @@ threads, so only two blocks can route at once beside other work on the 23 GB mac
 | ingress | dln_ingress (N_ELEM=8) around 8 ingress_elem and 8 ingress_cal | 2,515 | placed around the abstracts of the placed sub-blocks, not routed, with -537 ps of setup slack after placement on the lane flush, which runs unregistered from one lane's overrun output through `dln_ingress` into every lane |
 | canc_cmac | dln_cmac_sum (N_TERM=4, CONJ=1) | 30,465 | not run |
 | canc | dln_canc (N_USER=2, N_AUX=4) around 4 canc_cmac | 99,916 | over 40,000 cells, because its four weight RAMs of 4,096 bits are flip-flops, not run |
-| canc_reduced | dln_canc (N_USER=1, N_AUX=2) around 2 canc_cmac_reduced | 27,195 | placed and globally routed. Detailed routing ran for over an hour beside the test run and had 4,879 violations left in its second pass when the run ended, so it was stopped |
+| canc_reduced | dln_canc (N_USER=1, N_AUX=2) around 2 canc_cmac_reduced | 27,195 | placed and globally routed at 40% utilization. Detailed routing ran for over an hour beside the test run and had 4,879 violations left in its second pass when the run ended, so it was stopped. Its line now sets 30% utilization for a second attempt, which has not been run, because it must follow a new route of canc_cmac_reduced and the two did not fit in the last run |
 | afb | dln_afb (N_ELEM=8) around 16 afb_half and 8 afb_fft, with 96 RAM macros | 13,747 | floorplanned, then stopped to leave memory for a test run, not placed |
 | comb | dln_comb (N_ELEM=8, N_USER=2, N_AUX=4) around 12 cmac_sum | 9,646 | waits for cmac_sum, which is over 40,000 cells |
 | comb_reduced | dln_comb (N_ELEM=5, N_USER=2, N_AUX=4) around 12 cmac_sum_reduced | 7,918 | waits for cmac_sum_reduced |
@@ -384,21 +387,20 @@ table gives the smallest block that contains each and the reason. The others (th
 snapshot unit, the ingress at one element, the solver's forgetting-factor block, its
 gain block at INVERSE=1 and its rotation CORDIC at PREROT=1, the power meter, the
 analysis branch half and FFT, the inverse FFT, the skid buffer, the overlap-add weighting
-and sum blocks, and the beam sum module at the canceller's conjugated form) are inside a
-block that met every check.
+and sum blocks, the beam sum module at the canceller's conjugated form, the beamformer
+control at one element, and the back-substitution with its reciprocal at two auxiliary
+beams) are inside a block that met every check.
 
 | Modules | Smallest block | Cells | Reason |
 | --- | --- | --- | --- |
 | `dln_top`, `dln_rst_sync` | top | 17 | waits for every unit |
 | `dln_sfb`, `dln_sfb_chan`, `dln_sfb_ola` | sfb | 2,429 | waits for sfb_weight_lo at M6 |
 | `dln_qrd_bcell`, `dln_qrd_gain` (INVERSE=0) | qrd_bcell | 5,104 | waits for cordic_vec and cordic_vec_real |
-| `dln_comb` | comb_ctrl | 31,477 | globally routed, not detail routed |
 | `dln_qrd`, `dln_qrd_array` | qrd | 8,191 | waits for its cells and for qrd_bsub, which is over 40,000 cells |
 | `dln_afb`, `dln_afb_branch` | afb | 13,747 | floorplanned only |
 | `dln_qrd_icell` | qrd_icell | 14,584 | waits for cordic_rot_real |
 | `dln_cordic_vec` | cordic_vec | 23,128 | floorplanned only |
 | `dln_wbank`, `dln_wbank_tables`, `dln_regfile`, `dln_axi_loader`, `dln_commit_ctrl`, `dln_ram_sp`, `dln_stat_counter` | wbank | 22,561 | missed after two attempts |
-| `dln_qrd_bsub`, `dln_recip` | qrd_bsub_reduced | 36,660 | not run |
 | `dln_canc` | canc_reduced | 27,195 | detailed routing stopped unfinished |
 
 The synthesis overlap-add (`dln_sfb_ola`, 45,560 cells whole) is laid out as its three
@@ -467,17 +469,26 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- Layout (`make pnr`, see Layout) is complete for fourteen of the small build's blocks,
+- Layout (`make pnr`, see Layout) is complete for sixteen of the small build's blocks,
   which meet every check at both corners, so `make pnr` fails. The weight bank missed
   after two attempts: at 30% utilization its global routing ends with 1,608 overflowed
-  edges between its 73 macros and 5,012 pins. comb_ctrl was globally routed (+274.2 ps)
-  but not detail routed, canc_reduced's detailed routing was stopped unfinished, and
-  cordic_vec, cordic_vec_real, cordic_rot_real, qrd_bsub_reduced, cmac_sum_reduced and
-  canc_cmac have not been run, because each detailed route takes 30 to 70 minutes or more
-  and only two fit in memory at once. The units laid out around sub-blocks wait on those,
-  and the top level also waits on the canceller, the beam sum and the back-substitution,
-  which are over 40,000 cells at the small build's size. The modules that are in no
-  passing block are listed in Layout.
+  edges between its 73 macros and 5,012 pins. canc_reduced's detailed routing at 40%
+  utilization was stopped unfinished and its second attempt has not been run,
+  cordic_vec_real was floorplanned only, ingress_elem and ingress_cal were placed but not
+  routed, afb was stopped after its floorplan, and cordic_rot_real, cmac_sum_reduced and
+  canc_cmac have not been run, because each detailed route takes 30 to 80 minutes and only
+  two fit in memory at once. cordic_vec is described in Layout. The units laid out around
+  sub-blocks wait on those, and the top level also waits on the canceller, the beam sum
+  and the back-substitution, which are over 40,000 cells at the small build's size. The
+  modules that are in no passing block are listed in Layout.
+- The small build's canceller keeps its four weight RAMs of exactly 4,096 bits in flops,
+  because only larger arrays go to macros, and that puts it at 99,916 cells, over the
+  layout limit. With arrays of 4,096 bits in register-file macros it synthesizes to 7,877
+  cells and 12 macros (`make pnr PNR_BLOCKS=canc PNR_TARGET=synth` on a copy of the RTL
+  with that change, which also passed `make ram-check`, `make unit-canc` and the small
+  build's `dp_smoke`, `dp_passthru` and `adp_converge`). The change is not made, because
+  it changes the small build's netlist, so the whole small build's synthesis and the
+  canceller's gate-level runs would have to be repeated with it.
 - The ingress laid out around its lane blocks misses setup by 537 ps after placement,
   because the lane flush runs unregistered from one lane's overrun output through
   `dln_ingress` into every lane, which the blocks' port budgets do not allow for. The
