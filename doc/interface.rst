@@ -546,7 +546,8 @@ after ``T``, because it rests only on snapshots of frames before ``T / 16``.
 A second calibration or mask commit of the same generation, at time ``T2``, merges with a
 first one at ``T1`` when ``T2 <= T1 + 288`` in both builds. Its switch then reaches the
 snapshot unit before the first commit's restart frame does, because that frame arrives 289
-cycles (291 in the large build) after the first switch. The skips of a merged pair run on
+cycles (291 in the large build) after the first switch reaches the snapshot unit, which is
+in cycle 2 of that commit (see Switch timing). The skips of a merged pair run on
 from frame ``T1 / 16``, frame ``T1 / 16 + 15`` is a skip as well, and the beams restart
 once, at frame ``T2 / 16 + 15``. A later commit does not merge. The first commit then
 restarts the beams at frame ``T1 / 16 + 15``, and the second commit has its own skips from
@@ -826,6 +827,47 @@ Target bits of beams that the build does not have, and reserved bits, are ignore
 request that names only those is refused with ``NO_TARGET``. ``COMMIT`` and ``CANCEL``
 read back the last value written, whether or not the request was accepted.
 
+Switch timing
+~~~~~~~~~~~~~
+
+The cycles below count from cycle 0, the cycle whose sample time is ``T`` on the entry's
+own timeline (a ``TIME`` read that completes in cycle 0 returns ``T``). A read in cycle
+``n`` is a read that completes in cycle ``n``. The numbers are the same in both builds
+unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Where and when it switches
+     - First read that shows the switch
+   * - Calibration bank
+     - At the ingress in cycle 0, so sample ``T`` is the first one multiplied by the new
+       bank
+     - ``EPOCH_OTHER`` in cycle 2
+   * - Mask
+     - At the ingress in cycle 0, so sample ``T`` is the first one masked by the new mask
+     - ``MASK_ACTIVE`` in cycle 1, ``EPOCH_OTHER`` in cycle 2
+   * - User beam
+     - At the beamformer in cycle 41, when the first slot of frame ``T`` enters it
+     - ``EPOCH_USER`` in cycle 43
+   * - Auxiliary set
+     - At the beamformer in cycle 41. Frame ``T``, from which the restarted beams use
+       zero canceller weights (see Restarts), enters the canceller in cycle 53 (51 in the
+       small build)
+     - ``EPOCH_OTHER`` in cycle 43
+
+The entry retires, and ``PENDING`` clears all of its bits together, in cycle 2 if it names
+only the calibration bank or the mask, and in cycle 43 if it names a user beam or the
+auxiliary set. Every request that tests ``PENDING`` uses the same cycle. Until the entry
+retires, a ``COMMIT`` write that names one of its targets is refused with ``PENDING``, a
+write address for one of its targets is refused with SLVERR, and a ``CANCEL`` that names it
+from cycle 0 on gets ``CANCEL_LATE``. From the cycle it retires, the entry is gone for all
+of them.
+
+The switch cycles at the beamformer and the canceller are not visible at the ports. They
+are given because the read-back cycles and the re-sync rules rest on them.
+
 Cancels
 ~~~~~~~
 
@@ -839,13 +881,37 @@ high for ``CANCEL_LATE`` and ``CANCEL_NONE``.
 Re-sync
 ~~~~~~~
 
-At a sync pulse while running, every pending entry whose ``T`` is later than the time of
-the sample in the pulse cycle is cancelled with code ``SYNC_CANCEL`` (7), reported in
-``COMMIT_STATUS.SYNC_CODE`` and ``IRQ_STATUS.SYNC_CANCEL``. An entry whose ``T`` had been
-reached may already have switched the calibration or the mask at the ingress, so it is
-kept and completes on its own generation's frames, which are still in the pipeline, even
-if the release comes first. A cancel cannot remove it (``CANCEL_LATE``). A frame only ever
-applies entries of its own generation, so an entry never applies on the new timeline.
+A sync pulse while the time base runs decides every pending entry in its own cycle
+``P``. With ``t_P`` the sample time of cycle ``P`` (the time that a ``TIME`` read in
+cycle ``P`` returns, although the pulse zeroes that sample), the entries are treated as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Outcome
+   * - ``T > t_P``
+     - Cancelled whole in cycle ``P`` with code ``SYNC_CANCEL`` (7). From cycle ``P + 1``
+       its ``PENDING`` bits read clear, ``COMMIT_STATUS.SYNC_CODE`` reads 7 and
+       ``IRQ_STATUS.SYNC_CANCEL`` is set. None of its targets switches
+   * - ``T <= t_P``
+     - Kept, because ``T`` has been reached and the ingress may already have switched
+       the calibration or the mask. Every target switches, and the entry retires, in the
+       cycles of Switch timing counted from the cycle of sample ``T``, whether the
+       release comes before or after them. A cancel cannot remove it (``CANCEL_LATE``)
+
+An entry with ``T = t_P`` is kept. Its cycle 0 is the pulse cycle, so the calibration
+bank or the mask switches in cycle ``P`` on a sample that the pulse has already zeroed.
+Because ``T`` is a multiple of 16, the pulse falls on the first slot of frame ``T``, which
+is completed with zeros as a valid frame of the old generation, and the beamformer
+switches the weights on that frame in cycle ``P + 41``. The registers show the switch in
+cycles ``P + 1``, ``P + 2`` and ``P + 43`` as for any other entry.
+
+A frame only ever applies entries of its own generation, so an entry never applies on
+the new timeline. A kept entry never meets a fill frame either, because fill frames carry
+tags later than ``t_P``. A pulse during realignment finds only kept entries, and it keeps
+them too.
 
 Order where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -858,15 +924,23 @@ Order where requests meet
    * - ``COMMIT`` write completes and a write address for a named target is accepted
      - The commit is checked first and accepted, and the burst is refused with SLVERR
    * - ``COMMIT`` write and a sync pulse
-     - The pulse wins and the commit is refused with ``NO_TIME``
-   * - Write address accepted and a ``CANCEL`` completing, or its target applying
+     - The pulse wins and the commit is refused with ``NO_TIME``. If the pulse cancelled
+       an entry, ``SYNC_CODE`` reads 7 afterwards, although a commit request otherwise
+       clears it
+   * - ``CANCEL`` write and a sync pulse
+     - The cancel is graded on the entries as they were before the pulse. Every entry
+       with ``T > t_P`` is removed and reported as sync-cancelled, whether or not the
+       cancel named it
+   * - Write address accepted in the cycle a ``CANCEL`` completes, or in the last cycle
+       before the target's entry retires
      - The burst still sees the target pending and is refused with SLVERR
    * - ``CANCEL`` write and the time base reaching ``T``
      - ``T`` is reached when ``TIME >= T`` in the cycle the write completes, and the
        entry then stays
    * - ``MASK_SHADOW`` write and a mask commit
      - The commit captures the shadow value before the write
-   * - A target applies and a new commit for it completes
+   * - A new commit for a target completes in the last cycle before the target's entry
+       retires
      - The new commit sees the target still pending and is refused with ``PENDING``
    * - A counter event and a read of that counter
      - The read returns the count without the event, and the event is counted after the

@@ -8,9 +8,13 @@ package dln_ref_pkg;
   localparam longint TIME_FIRST = -64'sh7FFF_FFFF_FFFF_FFFF;
   localparam int unsigned HISTORY_FRAMES = 15;
 
-  // A switch shows in the registers from the cycle after it, and at the latest one cycle later
-  localparam int unsigned SHOW_FIRST = 1;
-  localparam int unsigned SHOW_LAST = 2;
+  // Cycles from the pop of sample T to the first read that shows a switch: MASK_ACTIVE at the
+  // ingress, the epochs and PENDING of calibration and mask targets, and those of weight
+  // targets, which switch when frame T starts at the beamformer 41 cycles after the pop
+  localparam int unsigned MASK_SHOW = 1;
+  localparam int unsigned INGRESS_SHOW = 2;
+  localparam int unsigned BEAMFORMER_START = 41;
+  localparam int unsigned WEIGHT_SHOW = BEAMFORMER_START + 2;
   localparam bit [31:0] INGRESS_TARGETS = (32'd1 << TGT_CAL) | (32'd1 << TGT_MASK);
 
   // What the delivery rules make of an output block
@@ -117,8 +121,12 @@ package dln_ref_pkg;
     longint pulse_cycle;
     bit [31:0] armed_lane_en;
 
-    // Commits
+    // Commits, with the entries that the last sync pulse cancelled and the cycles in which a
+    // pulse or a cancel last removed entries
     dln_entry_t pending[$];
+    dln_entry_t sync_cancelled[$];
+    longint sync_cancel_cycle;
+    longint cancel_removed_cycle;
     longint axi_open_from[$];
     longint axi_open_until[$];
     bit [31:0] axi_open_target[$];
@@ -182,6 +190,9 @@ package dln_ref_pkg;
       running = 0;
       aligning = 0;
       pending.delete();
+      sync_cancelled.delete();
+      sync_cancel_cycle = TIME_NONE;
+      cancel_removed_cycle = TIME_NONE;
       advanced_to = TIME_FIRST;
       axi_open_from.delete();
       axi_open_until.delete();
@@ -262,12 +273,20 @@ package dln_ref_pkg;
         longint pulse_time = time_at(cycle);
         timelines[$].pulse_cycle = cycle;
         timelines[$].end_time = pulse_time;
+        sync_cancelled.delete();
+
+        // Entries that a cancel in the pulse cycle removed count as sync-cancelled too
+        if (cancel_removed_cycle == cycle) sync_cancel_cycle = cycle;
         for (int i = pending.size() - 1; i >= 0; i--) begin
           if (pending[i].time_at > pulse_time) begin
+            sync_cancelled.push_back(pending[i]);
             pending.delete(i);
-            sync_code = CODE_SYNC_CANCEL;
-            irq_status[IRQ_SYNC_CANCEL] = 1'b1;
+            sync_cancel_cycle = cycle;
           end
+        end
+        if (sync_cancel_cycle == cycle) begin
+          sync_code = CODE_SYNC_CANCEL;
+          irq_status[IRQ_SYNC_CANCEL] = 1'b1;
         end
       end
       running = 0;
@@ -320,32 +339,16 @@ package dln_ref_pkg;
 
     // Switch timing ------------------------------------------------------------------------
 
-    // Cycles from the pop of a frame's first sample to the frame's arrival at the snapshot unit,
-    // which the specification gives as 289 and 291 cycles from a switch at T to frame T + 240
-    function int beamformer_exit();
-      return (n_elem == 32) ? 51 : 49;
-    endfunction
-
     // Cycle in which sample T of the entry's own timeline is popped
     function longint entry_cycle(dln_entry_t entry);
       int index = timeline_index(entry.gen);
       return timelines[index].release_cycle + (entry.time_at - timelines[index].sync_time);
     endfunction
 
-    // Cycles from which the switch of a group of targets can show and from which it must. The
-    // calibration bank and the mask switch on the pop of sample T. A weight target switches
-    // when slot 0 of frame T reaches the beamformer, after the pop of the frame's last sample
-    // and before the frame reaches the snapshot unit.
-    function void show_window(dln_entry_t entry, bit ingress, output longint first,
-                              output longint settled);
-      longint popped = entry_cycle(entry);
-      if (ingress) begin
-        first   = popped + SHOW_FIRST;
-        settled = popped + SHOW_LAST + 1;
-      end else begin
-        first   = popped + HOP + SHOW_FIRST;
-        settled = popped + beamformer_exit() - 1 + SHOW_LAST + 1;
-      end
+    // First cycle whose reads show the switch of a group of targets, calibration and mask or
+    // weights, in the epochs and, for the entry's last group, in PENDING
+    function longint show_cycle(dln_entry_t entry, bit ingress);
+      return entry_cycle(entry) + (ingress ? INGRESS_SHOW : WEIGHT_SHOW);
     endfunction
 
     // Targets of an entry that have not switched yet, calibration and mask (group 0) or weights
@@ -353,78 +356,75 @@ package dln_ref_pkg;
       return entry.targets & ~entry.applied & (group == 0 ? INGRESS_TARGETS : ~INGRESS_TARGETS);
     endfunction
 
-    // The same for the retirement of a whole entry, which clears its PENDING bits
-    function void retire_window(dln_entry_t entry, output longint first, output longint settled);
-      bit [31:0] weights = entry.targets & ~INGRESS_TARGETS;
-      show_window(entry, weights == 0, first, settled);
+    // First cycle in which the entry no longer reads as pending
+    function longint retire_cycle(dln_entry_t entry);
+      return show_cycle(entry, (entry.targets & ~INGRESS_TARGETS) == 0);
     endfunction
 
-    // Targets whose switch may or may not show in a cycle
-    function bit [31:0] unsettled_switches(longint cycle);
-      bit [31:0] targets = 0;
+    // Register reads that a pending entry changes, in cycle order
+    function void entry_edges(dln_entry_t entry, ref bit [11:0] addrs[$], ref longint cycles[$]);
+      bit [31:0] ingress = waiting_group(entry, 0);
+      bit [31:0] weights = waiting_group(entry, 1);
+      if (ingress[TGT_MASK]) begin
+        addrs.push_back(REG_MASK_ACTIVE);
+        cycles.push_back(entry_cycle(entry) + MASK_SHOW);
+      end
+      if (ingress != 0) begin
+        addrs.push_back(REG_EPOCH_OTHER);
+        cycles.push_back(show_cycle(entry, 1));
+      end
+      if ((weights & ~(32'd1 << TGT_AUX)) != 0) begin
+        addrs.push_back(REG_EPOCH_USER);
+        cycles.push_back(show_cycle(entry, 0));
+      end
+      if (weights[TGT_AUX]) begin
+        addrs.push_back(REG_EPOCH_OTHER);
+        cycles.push_back(show_cycle(entry, 0));
+      end
+      addrs.push_back(REG_PENDING);
+      cycles.push_back(retire_cycle(entry));
+    endfunction
+
+    // Register reads that the entries naming any of the targets change, each with the first
+    // cycle that shows the change, in cycle order
+    function void switch_edges(bit [31:0] targets, ref bit [11:0] addrs[$], ref longint cycles[$]);
+      addrs.delete();
+      cycles.delete();
       foreach (pending[i]) begin
-        for (int group = 0; group < 2; group++) begin
-          bit [31:0] members = waiting_group(pending[i], group);
-          longint first;
-          longint settled;
-          if (members == 0) continue;
-          show_window(pending[i], group == 0, first, settled);
-          if (cycle >= first && cycle < settled) targets |= members;
+        if ((pending[i].targets & targets) != 0) entry_edges(pending[i], addrs, cycles);
+      end
+
+      // Sort the edges of several entries by cycle
+      for (int i = 1; i < cycles.size(); i++) begin
+        for (int j = i; j > 0 && cycles[j-1] > cycles[j]; j--) begin
+          bit [11:0] addr = addrs[j];
+          longint cycle = cycles[j];
+          addrs[j] = addrs[j-1];
+          cycles[j] = cycles[j-1];
+          addrs[j-1] = addr;
+          cycles[j-1] = cycle;
         end
       end
-      return targets;
     endfunction
 
-    // Targets whose PENDING bit may or may not have cleared in a cycle
-    function bit [31:0] unsettled_pending(longint cycle);
-      bit [31:0] targets = 0;
-      foreach (pending[i]) begin
-        longint first;
-        longint settled;
-        retire_window(pending[i], first, settled);
-        if (cycle >= first && cycle < settled) targets |= pending[i].targets;
-      end
-      return targets;
-    endfunction
-
-    // First cycle in which a switch of the entries naming any of the targets can show, and the
+    // First cycle in which a switch of the entries naming any of the targets shows, and the
     // cycle from which all of them have retired. Both are TIME_NONE and TIME_FIRST if no such
     // entry is pending.
     function void switch_window(bit [31:0] targets, output longint first, output longint settled);
+      bit [11:0] addrs[$];
+      longint cycles[$];
       first   = TIME_NONE;
       settled = TIME_FIRST;
-      foreach (pending[i]) begin
-        longint group_first;
-        longint group_settled;
-        if ((pending[i].targets & targets) == 0) continue;
-        for (int group = 0; group < 2; group++) begin
-          bit [31:0] members = waiting_group(pending[i], group);
-          if (members == 0) continue;
-          show_window(pending[i], group == 0, group_first, group_settled);
-          if (group_first < first) first = group_first;
-        end
-        retire_window(pending[i], group_first, group_settled);
-        if (group_settled > settled) settled = group_settled;
+      switch_edges(targets, addrs, cycles);
+      foreach (cycles[i]) begin
+        if (cycles[i] < first) first = cycles[i];
+        if (cycles[i] > settled) settled = cycles[i];
       end
     endfunction
 
-    // Report a request whose outcome depends on a switch that the specification does not fix
-    // to the cycle
-    local function void judge_open(string what, longint cycle, bit [31:0] targets);
-      bit [31:0] open = targets & unsettled_pending(cycle);
-      if (open != 0)
-        dln_report::error($sformatf(
-                          "%s in cycle %0d meets the retirement of pending targets 0x%03h, whose cycle the specification leaves open",
-                          what,
-                          cycle,
-                          open
-                          ));
-    endfunction
-
-    // Expected value of a commit register in a cycle, with the bits that may still be changing
-    function void register_view(bit [11:0] addr, longint cycle, output bit [31:0] expected,
-                                output bit [31:0] unsure);
-      bit [31:0] open;
+    // Expected value of a commit register read that completes in a cycle
+    function bit [31:0] register_view(bit [11:0] addr, longint cycle);
+      bit [31:0] expected = 0;
       if (cycle < advanced_to)
         dln_report::error($sformatf(
                           "register view asked for cycle %0d after the model advanced to %0d",
@@ -432,32 +432,22 @@ package dln_ref_pkg;
                           advanced_to
                           ));
       advance(cycle);
-      open = unsettled_switches(cycle);
-      expected = 0;
-      unsure = 0;
       case (addr)
-        REG_PENDING: begin
-          expected = pending_targets();
-          unsure   = unsettled_pending(cycle);
-        end
-        REG_EPOCH_USER: begin
-          for (int b = 0; b < n_user; b++) begin
-            expected[8*b+:8] = user_active_epoch[b];
-            if (open[b]) unsure[8*b+:8] = 8'hFF;
-          end
-        end
-        REG_EPOCH_OTHER: begin
-          expected = {8'h00, mask_epoch, cal_epoch, aux_epoch};
-          if (open[TGT_AUX]) unsure[7:0] = 8'hFF;
-          if (open[TGT_CAL]) unsure[15:8] = 8'hFF;
-          if (open[TGT_MASK]) unsure[23:16] = 8'hFF;
-        end
+        REG_PENDING: expected = pending_targets();
+        REG_EPOCH_USER: for (int b = 0; b < n_user; b++) expected[8*b+:8] = user_active_epoch[b];
+        REG_EPOCH_OTHER: expected = {8'h00, mask_epoch, cal_epoch, aux_epoch};
         REG_MASK_ACTIVE: begin
+          // The mask reads as switched one cycle before the entry's epoch does
           expected = mask_active;
-          if (open[TGT_MASK]) unsure = elem_mask();
+          foreach (pending[i]) begin
+            bit [31:0] ingress = waiting_group(pending[i], 0);
+            if (ingress[TGT_MASK] && entry_cycle(pending[i]) + MASK_SHOW <= cycle)
+              expected = pending[i].mask_copy;
+          end
         end
         default: dln_report::error($sformatf("no register view of 0x%03h", addr));
       endcase
+      return expected;
     endfunction
 
     // Requests -----------------------------------------------------------------------------
@@ -468,13 +458,14 @@ package dln_ref_pkg;
       dln_entry_t entry;
       bit [3:0] code;
       advance(cycle);
-      sync_code = 0;
+
+      // A sync cancel in the cycle of the request stays reported
+      if (cycle != sync_cancel_cycle) sync_code = 0;
       if (!running_at(cycle)) code = CODE_NO_TIME;
       else if (targets == 0) code = CODE_NO_TARGET;
       else if (commit_time[3:0] != 0) code = CODE_UNALIGNED;
       else if (commit_time < time_at(cycle) + COMMIT_MIN_LEAD) code = CODE_LATE;
       else begin
-        judge_open("COMMIT", cycle, targets);
         if ((targets & pending_targets()) != 0) code = CODE_PENDING;
         else if ((targets & open_targets(cycle)) != 0) code = CODE_AXI_OPEN;
         else code = CODE_OK;
@@ -494,25 +485,31 @@ package dln_ref_pkg;
       return code;
     endfunction
 
-    // An entry whose T its own time base has reached stays, even across a re-sync
+    // An entry whose T its own time base has reached stays, even across a re-sync. A cancel in
+    // the cycle of a sync pulse is graded on the entries as they stood before the pulse.
     function bit [3:0] cancel(longint cycle, bit [31:0] word);
       bit [31:0] targets = word & target_mask();
       bit any = 0;
       bit late = 0;
       advance(cycle);
-      judge_open("CANCEL", cycle, targets);
+      if (cycle == sync_cancel_cycle)
+        foreach (sync_cancelled[i]) if ((sync_cancelled[i].targets & targets) != 0) any = 1;
+      cancel_removed_cycle = TIME_NONE;
       for (int i = pending.size() - 1; i >= 0; i--) begin
         if ((pending[i].targets & targets) == 0) continue;
         any = 1;
         if (entry_cycle(pending[i]) <= cycle) late = 1;
-        else pending.delete(i);
+        else begin
+          pending.delete(i);
+          cancel_removed_cycle = cycle;
+        end
       end
       cancel_code = !any ? CODE_CANCEL_NONE : (late ? CODE_CANCEL_LATE : CODE_CANCEL_OK);
       if (cancel_code != CODE_CANCEL_OK) irq_status[IRQ_CANCEL_ERR] = 1'b1;
       return cancel_code;
     endfunction
 
-    // Apply, earliest first, every group of targets whose switch must show by this cycle, and
+    // Apply, earliest first, every group of targets whose switch shows by this cycle, and
     // retire the entries whose targets have all switched
     function void advance(longint cycle);
       if (cycle > advanced_to) advanced_to = cycle;
@@ -520,20 +517,19 @@ package dln_ref_pkg;
       forever begin
         int next = -1;
         bit next_ingress = 0;
-        longint next_settled = TIME_NONE;
+        longint next_shown = TIME_NONE;
         for (int i = 0; i < pending.size(); i++) begin
           for (int group = 0; group < 2; group++) begin
             bit [31:0] members = waiting_group(pending[i], group);
-            longint first;
-            longint settled;
+            longint shown;
             if (members == 0) continue;
-            show_window(pending[i], group == 0, first, settled);
-            if (settled > cycle) continue;
-            if (next < 0 || settled < next_settled ||
-                (settled == next_settled && pending[i].time_at < pending[next].time_at)) begin
+            shown = show_cycle(pending[i], group == 0);
+            if (shown > cycle) continue;
+            if (next < 0 || shown < next_shown ||
+                (shown == next_shown && pending[i].time_at < pending[next].time_at)) begin
               next = i;
               next_ingress = group == 0;
-              next_settled = settled;
+              next_shown = shown;
             end
           end
         end
@@ -638,7 +634,6 @@ package dln_ref_pkg;
       if (first == 0 || last == 0) return AXI_RESP_DECERR;
       if ((addr >> 12) != (last_byte >> 12)) return AXI_RESP_SLVERR;
       if (burst != AXI_BURST_INCR || size != 3'd4 || addr[3:0] != 0) return AXI_RESP_SLVERR;
-      judge_open("write address", cycle, first);
       if ((first & pending_targets()) != 0) return AXI_RESP_SLVERR;
       if (!strobes_full) return AXI_RESP_SLVERR;
       return AXI_RESP_OKAY;

@@ -29,23 +29,19 @@ class ctl_resync_fast extends ctl_base;
     env.set_sync_time(next_sync);
     env.lanes.mark_all(int'(env.lanes.link_time + (reached_time - env.time_now()) + 20));
 
-    // Pulse a few samples after T of the first entry
-    dln_report::note("ctl_resync_fast: sync pulse just after the first entry's T");
-    env.wait_time(reached_time + 2);
-    env.pulse_sync();
+    // Pulse in the cycle of sample T of the first entry, which keeps the entry
+    dln_report::note("ctl_resync_fast: sync pulse on the first entry's T");
+    env.wait_time(reached_time - 8);
+    env.pulse_sync(0);
     expect_commit_reg(REG_PENDING, "PENDING right after the pulse, the reached entry kept");
     pulse_time = env.model.timelines[$].end_time;
-    void'(dln_report::check(
-        pulse_time >= reached_time && pulse_time <= reached_time + 15,
-        $sformatf(
-            "pulse at TIME %0d, not within T = %0d to T + 15", pulse_time, reached_time)
-    ));
+    dln_report::check_eq(pulse_time, reached_time, "TIME of the pulse cycle");
     expect_reg(REG_COMMIT_STATUS, {
                20'h0, 4'(CODE_SYNC_CANCEL), env.model.cancel_code, env.model.commit_code},
                "COMMIT_STATUS after the pulse");
     expect_irq(32'(1) << IRQ_SYNC_CANCEL, "sync pulse");
 
-    // The release comes while frame T may still be on its way to the beamformer, and the entry
+    // The release comes before frame T of the old timeline enters the beamformer, and the entry
     // still applies whole
     env.model.switch_window(32'h1, first_show, settled);
     env.wait_running();
@@ -56,8 +52,8 @@ class ctl_resync_fast extends ctl_base;
                      settled
                      ));
     void'(dln_report::check(
-        env.model.timelines[$].release_cycle < settled,
-        "the release came after the reached entry had retired"
+        env.model.timelines[$].release_cycle < settled - WEIGHT_SHOW + BEAMFORMER_START,
+        "the release came after frame T had entered the beamformer"
     ));
     wait_settled(32'h1 | (32'd1 << TGT_MASK));
     expect_commit_regs("after the release, once the reached entry has retired");

@@ -168,23 +168,11 @@ virtual class dp_base extends dln_test;
     dln_report::check_eq(env.lanes.refused_total(), 0, "beats refused by the lanes");
   endtask
 
-  // Read a commit register and compare it with the model in the cycle the read completes. A
-  // read in a cycle where a switch may or may not show yet is a fault of the test, because the
-  // specification does not fix that cycle.
+  // Read a commit register and compare it with the model in the cycle the read completes
   task expect_commit_reg(bit [11:0] addr, string what);
     bit [31:0] value;
-    bit [31:0] expected;
-    bit [31:0] unsure;
     env.read_reg(addr, value);
-    env.model.register_view(addr, longint'(env.apb.done_cycle), expected, unsure);
-    if (unsure != 0)
-      dln_report::error($sformatf(
-                        "%s: read done in cycle %0d, while bits 0x%08h may still be switching",
-                        what,
-                        env.apb.done_cycle,
-                        unsure
-                        ));
-    else dln_report::check_eq(value, expected, what);
+    dln_report::check_eq(value, env.model.register_view(addr, longint'(env.apb.done_cycle)), what);
   endtask
 
   task expect_commit_regs(string what);
@@ -192,6 +180,26 @@ virtual class dp_base extends dln_test;
     expect_commit_reg(REG_EPOCH_USER, {what, ": EPOCH_USER"});
     expect_commit_reg(REG_EPOCH_OTHER, {what, ": EPOCH_OTHER"});
     expect_commit_reg(REG_MASK_ACTIVE, {what, ": MASK_ACTIVE"});
+  endtask
+
+  // Cycles from the call of a register read to its completion, and the number of switch
+  // checks so far, which picks the edge that the next one reads on the exact cycle
+  longint read_latency = -1;
+  int switch_checks = 0;
+
+  // Start a read of a commit register so that it completes in a given cycle, or as early after
+  // it as the port allows, and check it against the model; returns the completion cycle
+  task expect_commit_reg_at(bit [11:0] addr, longint done_cycle, string what,
+                            output longint done);
+    longint call_cycle;
+    bit [31:0] value;
+    while (longint'(env.cycle()) < done_cycle - read_latency) @(posedge env.sys.clk);
+    call_cycle = longint'(env.cycle());
+    env.read_reg(addr, value);
+    done = longint'(env.apb.done_cycle);
+    read_latency = done - call_cycle;
+    dln_report::check_eq(value, env.model.register_view(addr, done), $sformatf(
+                         "%s: 0x%03h read in cycle %0d", what, addr, done));
   endtask
 
   task wait_until_cycle(longint target);
@@ -206,29 +214,60 @@ virtual class dp_base extends dln_test;
     wait_until_cycle(settled);
   endtask
 
-  // Check the commit registers just before a switch of the entries naming the targets can
-  // first show, unless that is already past, and again from the cycle by which all of them
-  // have retired. The four reads before the switch take about 12 cycles.
+  // Check the commit registers before the switch of the entries naming the targets, then read
+  // every register that the switch changes from the cycle it must show the change, and all of
+  // them once the entries have retired. One edge per call, in turn, is read on the exact cycle:
+  // in the cycle before it on odd calls and in its first cycle on even calls.
   task check_switch(bit [31:0] targets, string what);
+    bit [11:0] addrs[$];
+    longint cycles[$];
     longint first;
     longint settled;
+    longint done;
+    int probe = -1;
+    bit probe_before;
+    env.model.switch_edges(targets, addrs, cycles);
     env.model.switch_window(targets, first, settled);
     if (!dln_report::check(
             first != TIME_NONE, $sformatf("%s: no entry pending for targets 0x%03h", what, targets)
         ))
       return;
-    if (longint'(env.cycle()) <= first - 16) begin
-      wait_until_cycle(first - 16);
+    if (read_latency < 0) expect_commit_reg_at(REG_PENDING, 0, {what, ", first read"}, done);
+    if (longint'(env.cycle()) <= first - 24) begin
+      wait_until_cycle(first - 24);
       expect_commit_regs({what, ", before the switch"});
+    end
+
+    // Pick the edge for the exact read among those still ahead
+    probe_before = switch_checks % 2;
+    for (int n = 0; n < addrs.size() && probe < 0; n++) begin
+      int i = (switch_checks / 2 + n) % addrs.size();
+      if (cycles[i] - probe_before > longint'(env.cycle()) + read_latency) probe = i;
+    end
+    switch_checks++;
+    if (probe >= 0) begin
+      longint target = cycles[probe] - probe_before;
+      string side = probe_before ? "the cycle before the switch" : "the first cycle of the switch";
+      expect_commit_reg_at(addrs[probe], target, {what, ", ", side}, done);
+      void'(dln_report::check(
+          done == target, $sformatf(
+          "%s: read of 0x%03h completed in cycle %0d, not %0d", what, addrs[probe], done, target)
+      ));
+      dln_report::note($sformatf(
+                       "%s: 0x%03h read in cycle %0d, %s in %0d", what, addrs[probe], done, side,
+                       cycles[probe]));
+    end else begin
+      dln_report::note($sformatf("%s: every switch edge already passed", what));
+    end
+
+    // Read every changed register from its edge on
+    for (int i = 0; i < addrs.size(); i++) begin
+      if (i == probe) continue;
+      expect_commit_reg_at(addrs[i], cycles[i], {what, ", on the switch"}, done);
     end
     wait_until_cycle(settled);
     expect_commit_regs({what, ", after the switch"});
-    dln_report::note($sformatf(
-                     "%s: switch window from cycle %0d to %0d",
-                     what,
-                     first,
-                     settled
-                     ));
+    dln_report::note($sformatf("%s: switch shows from cycle %0d to %0d", what, first, settled));
   endtask
 
   task read_out_drop(int beam, output int count);
