@@ -6,7 +6,7 @@ complex sample from every antenna element, splits each element into 32 subbands,
 user and auxiliary beams in every subband, subtracts the adaptive canceller's estimate of
 the interference from each user beam, and rebuilds each user beam as a full-rate sample
 stream. This document specifies what you see at the ports and registers. It is complete
-enough to verify from; where it and the RTL disagree, this document decides.
+enough to verify from, and where it and the RTL disagree, this document decides.
 
 Builds
 ------
@@ -284,7 +284,7 @@ held a gap and d is less than P/2, at the marked beat itself. If that slot held 
 d is P/2 or more, the marked beat counts as an overrun. A marked beat that comes early
 (the lane skipped samples) counts one overrun. Because the lane takes the
 counted marked beat as its new reference, every slip is counted once and a second slip
-is counted again. A gap in the expected slot decides nothing: the lane counts a missed
+is counted again. A gap in the expected slot decides nothing. The lane counts a missed
 mark and checks the next mark. An expected slot that holds a real unmarked beat counts
 one underrun every period until a marked beat comes.
 
@@ -610,7 +610,11 @@ user beam and ``POWER_TAG`` are written in the same cycle, at most 256 cycles af
 ``TIME`` passes the last sample time of the measurement. ``POWER_TAG`` holds bits 31:0 of
 the tag of the measurement's first frame. The registers keep their values until the next
 report, and reading them clears nothing. To read a consistent set, read ``POWER_TAG``
-before and after the power registers and repeat if it changed.
+before and after the power registers and repeat if it changed. Reports can come every
+``16 x 2^n`` cycles, so this works only with ``n`` large enough that your
+``2 x N_USER + 2`` reads take fewer cycles than that. ``POWER_TAG`` holds 32 bits of the
+tag, so a re-sync to an earlier ``SYNC_TIME`` can give a report the tag of an earlier one,
+and the second read of ``POWER_TAG`` then cannot show the change.
 
 * A measurement that contains a fill frame or an invalid frame is discarded, and the
   registers keep the last report. A re-sync therefore discards every measurement that
@@ -771,7 +775,7 @@ Commits
 
 A commit names a set of targets (any user beams, the auxiliary set, the calibration bank
 and the element mask), a sample time ``T`` and an 8-bit epoch. Firmware writes
-``COMMIT_TIME_LO``, ``COMMIT_TIME_HI`` and then ``COMMIT``; the write to ``COMMIT`` is
+``COMMIT_TIME_LO``, ``COMMIT_TIME_HI`` and then ``COMMIT``. The write to ``COMMIT`` is
 the request. The request is checked in this order, and the first failing check refuses
 it:
 
@@ -1111,7 +1115,7 @@ Counters are 32-bit, saturate at all ones and clear on read.
      - ``R_FLOOR``
      - RW
      - 0x800
-     - 25:0 smallest diagonal that is inverted, same units; a subband with a smaller
+     - 25:0 smallest diagonal that is inverted, same units. A subband with a smaller
        selected diagonal, or a zero one, is held
    * - 0x0A8
      - ``POWER_FRAMES``
@@ -1129,8 +1133,9 @@ Counters are 32-bit, saturate at all ones and clear on read.
      - ``SOLVER_STATUS[u]``
      - RO
      - 0
-     - 0 ``FAULT``: a problem of user beam ``u`` is faulted, cleared by the beam's
-       reset. 1 ``WAITING``: the beam's solver has restarted and has not posted since.
+     - 0 ``FAULT``: a problem of user beam ``u`` is faulted. It clears when the beam's
+       problems restart, and at an adapt reset or a zeroing auxiliary switch (see
+       Restarts). 1 ``WAITING``: the beam's solver has restarted and has not posted since.
        It is set by an adapt reset, an auxiliary switch or any other restart of the
        beam, and cleared by the beam's next post. A reset of the block clears it
    * - 0x100 + 4 b
