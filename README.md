@@ -246,33 +246,13 @@ distinct module, so the reset runs (`GATES_RESET_GROUPS`) and the test runs
 large steps (Icarus, the cell flattening and Verilator) start one at a time. `make gates`
 passes only if every run passes and the groups cover every unit.
 
-| Group | Cells at gate level | Run | Result | Icarus or Verilator | C++ build | Simulation |
-| --- | --- | --- | --- | --- | --- | --- |
-| `afb_small-afb_branch-afb_fft` | 12,595 | dp_smoke, Verilator | passed | 33 s, 0.3 GB | 177 s, 1.0 GB | 0.3 s, 10 MB |
-| `canc_small` | 174,153 | dp_smoke, Verilator | passed | 203 s, 2.3 GB | 793 s, 1.8 GB | 1 s, 18 MB |
-| `qrd_small-qrd_icell` | 117,022 | dp_smoke, Verilator | passed | 152 s, 1.6 GB | 574 s, 1.6 GB | 1 s, 16 MB |
-| `qrd_icell` | 436,000 | dp_smoke, Verilator | passed | 251 s, 3.0 GB | 985 s, 1.6 GB | 2 s, 20 MB |
-| `comb_small` | 500,483 | dp_smoke, Verilator | passed | 330 s, 3.8 GB | 1914 s, 3.4 GB | 14 s, 30 MB |
-| `afb_branch,afb_fft` | 476,260 | dp_smoke, Verilator | passed | 293 s, 3.7 GB | 1207 s, 2.3 GB | 2 s, 23 MB |
-| `ingress_small,power_small,snap_small,rst_sync,wbank_small` | 140,772 | dp_smoke, Verilator | passed | 178 s, 2.2 GB | 694 s, 1.7 GB | 1 s, 18 MB |
-| `afb_branch,afb_fft` | 476,260 | reset from X, Icarus | passed, 3933 checks, 0 errors | 192 s, 5.0 GB | - | 359 s, 2.1 GB |
-| `qrd_small` | 553,010 | reset from X, Icarus | passed, 3933 checks, 0 errors | 179 s, 5.4 GB | - | 102 s, 2.2 GB |
-| `comb_small` | 500,483 | reset from X, Icarus | passed, 3933 checks, 0 errors | 166 s, 5.2 GB | - | 89 s, 2.2 GB |
-| `canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small` | 314,913 | reset from X, Icarus | passed, 3933 checks, 0 errors | 201 s, 3.9 GB | - | 90 s, 1.4 GB |
-| `sfb_small` | 117,847 | dp_smoke, Verilator | passed | 107 s, 1.3 GB | 575 s, 1.4 GB | 1 s, 14 MB |
-| `afb_small-afb_branch-afb_fft,sfb_small` | 130,430 | reset from X, Icarus | passed, 3933 checks, 0 errors | 101 s, 1.8 GB | - | 64 s, 0.7 GB |
-
-The rows above the last two come from one `make gates JOBS=2`, started at 06:50 beside two
-layout runs and a synthesis run, which passed every run. Its two other groups held the
-synthesis channel's netlist from before the skid buffer's admission moved to the cycle of
-a block's first write, and passed too. The synthesis bank and its channels were then
-synthesized again, and those two groups ran again on the new netlists (`make gates
-GATES_GROUPS=sfb_small GATES_RESET_GROUPS=afb_small-afb_branch-afb_fft,sfb_small`, the last
-two rows). Both passed, but that run covers only those units, so its own verdict is a
-failure for the others. Every `dp_smoke` run gave the same figures as on the RTL (-73.6 dB
-error and 334 cycles of latency), and the glue's 12 cells are at gate level in every run.
-Every cell of the present netlist has therefore passed `dp_smoke` and the reset from X at
-gate level.
+Every group passed on the netlist of the present RTL: eight `dp_smoke` groups in
+Verilator and five reset groups in Icarus (3,933 checks and no error each), from one
+`make gates JOBS=2` and a later `make gates GATES_GROUPS=sfb_small
+GATES_RESET_GROUPS=afb_small-afb_branch-afb_fft,sfb_small` after the synthesis channel was
+synthesized again. Every `dp_smoke` run gave the same figures as on the RTL (-73.6 dB
+error and 334 cycles of latency). The figures of each group, with run times and memory,
+are in the verification plan (Gate-level runs).
 
 ### Layout
 
