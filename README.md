@@ -15,7 +15,7 @@ released, because its layout sign-off (`make pnr`) does not pass yet:
 | --- | --- |
 | `make check` (CI) | passes |
 | `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | met on the present RTL in three runs: every unit at positive slack (worst 45 ps) and the whole small build timed whole at 45 ps. The one target that fails is the timing of the gate-level netlist as a whole (`top_small_units`), which runs out of memory and is not a sign-off figure (see Measured results) |
-| `make pnr`, every block of the small build routed and timed at both corners | fails: 16 blocks met every check, the weight bank missed after two attempts, and the others were not run to the end, or wait on sub-blocks that were not (see Layout and Known issues) |
+| `make pnr`, every block of the small build routed and timed at both corners | fails: 17 blocks met every check, the weight bank missed after two attempts, and the others were not run to the end, or wait on sub-blocks that were not (see Layout and Known issues) |
 | `make gates`, the small build's netlist at gate level | every cell of the present netlist passed both runs (see Measured results) |
 
 ```
@@ -324,20 +324,21 @@ synthesis bank can place it.
 | sfb_ifft | dln_ifft32 | 25,100 | 0 | 9,247 | 297.4 | 49.8 | 1284.3 | 12.8 | 0 | 0 | M6 |
 | comb_ctrl | dln_comb (N_ELEM=1, N_USER=1, N_AUX=1) | 31,477 | 0 | 11,027 | 337.9 | 69.6 | 1302.6 | 27.7 | 0 | 0 | M7 |
 | qrd_bsub_reduced | dln_qrd_bsub (N_USER=2, N_AUX=2) | 36,660 | 0 | 12,959 | 463.6 | 68.2 | 1290.3 | 33.5 | 0 | 0 | M7 |
+| cordic_vec | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=1) | 23,128 | 0 | 7,724 | 693.3 | 50.4 | 1199.1 | 9.0 | 0 | 0 | M6 |
 
-These sixteen blocks meet every check at both corners on the present RTL. comb_ctrl and
-qrd_bsub_reduced were laid out in the last run, each first to global routing (`make pnr
+These seventeen blocks meet every check at both corners on the present RTL. comb_ctrl,
+qrd_bsub_reduced and cordic_vec were laid out in the last run, each first to global routing (`make pnr
 PNR_BLOCKS=<block> PNR_TARGET=grt PNR_CORES=2`) and then to the end (`PNR_CORES=3`), with
 at most two detailed routes at a time. The others were laid out in earlier runs on the
 same RTL. The other blocks have not been laid out to the end, for the reasons in the next
 table. Detailed routing took 30 to 80 minutes a block and up to 12 GB with three threads
-(comb_ctrl 64 minutes and 9.7 GB, qrd_bsub_reduced 80 minutes and 11.3 GB), so only two
+(comb_ctrl 64 minutes and 9.7 GB, qrd_bsub_reduced 80 minutes and 11.3 GB, cordic_vec 55
+minutes and 7.1 GB), so only two
 blocks can route at once beside other work on the 23 GB machine.
 
 | Block | Top and parameters | Cells after synthesis | Status |
 | --- | --- | --- | --- |
 | wbank | dln_wbank (N_ELEM=8, N_USER=2, N_AUX=4) | 22,561 | missed after two attempts. At 40% utilization detailed placement failed on 64 buffers that found no row between the 73 macros. At 30% global routing ended with congestion (1,608 overflowed edges, most on M5 and M6, with 28% of the routing resources used up to M6) |
-| cordic_vec | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=1) | 23,128 | floorplanned only |
 | cordic_vec_real | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=0) | 22,545 | floorplanned only |
 | cordic_rot_real | dln_cordic_rot (WIDTH=32, ITER=27, PREROT=0) | 28,228 | not run |
 | qrd_bsub | dln_qrd_bsub (N_USER=2, N_AUX=4) | 54,492 | over 40,000 cells, not run |
@@ -353,7 +354,7 @@ blocks can route at once beside other work on the 23 GB machine.
 | comb | dln_comb (N_ELEM=8, N_USER=2, N_AUX=4) around 12 cmac_sum | 9,646 | waits for cmac_sum, which is over 40,000 cells |
 | comb_reduced | dln_comb (N_ELEM=5, N_USER=2, N_AUX=4) around 12 cmac_sum_reduced | 7,918 | waits for cmac_sum_reduced |
 | sfb | dln_sfb (N_USER=2) around 2 each of sfb_ifft, sfb_weight_lo, sfb_weight_hi, sfb_ola_sum and sfb_skid | 2,429 | waits for sfb_weight_lo to run again up to M6 |
-| qrd_bcell | dln_qrd_bcell around cordic_vec and cordic_vec_real | 5,104 | floorplanned around floorplan abstracts of its CORDICs, not placed, because cordic_vec and cordic_vec_real have not been routed |
+| qrd_bcell | dln_qrd_bcell around cordic_vec and cordic_vec_real | 5,104 | floorplanned around floorplan abstracts of its CORDICs, not placed, because cordic_vec_real has not been routed |
 | qrd_icell | dln_qrd_icell around cordic_rot and 2 cordic_rot_real | 14,584 | waits for cordic_rot and cordic_rot_real |
 | qrd | dln_qrd (N_USER=2, N_AUX=4) around qrd_bcell, 4 qrd_icell and qrd_bsub, with 20 RAM macros | 8,191 | waits for qrd_bcell, qrd_icell and qrd_bsub |
 | top | dln_top (N_ELEM=8, N_USER=2, N_AUX=4) around every unit | 17 | waits for the units |
@@ -365,7 +366,7 @@ Every module of the small build is inside at least one block of `syn/pnr/blocks.
 The modules in the next table are inside no block that has met every check yet. The
 table gives the smallest block that contains each and the reason. The others (the
 snapshot unit, the ingress at one element, the solver's forgetting-factor block, its
-gain block at INVERSE=1 and its rotation CORDIC at PREROT=1, the power meter, the
+gain block at INVERSE=1, its rotation and vectoring CORDICs at PREROT=1, the power meter, the
 analysis branch half and FFT, the inverse FFT, the skid buffer, the overlap-add weighting
 and sum blocks, the beam sum module at the canceller's conjugated form, the beamformer
 control at one element, and the back-substitution with its reciprocal at two auxiliary
@@ -375,11 +376,10 @@ beams) are inside a block that met every check.
 | --- | --- | --- | --- |
 | `dln_top`, `dln_rst_sync` | top | 17 | waits for every unit |
 | `dln_sfb`, `dln_sfb_chan`, `dln_sfb_ola` | sfb | 2,429 | waits for sfb_weight_lo at M6 |
-| `dln_qrd_bcell`, `dln_qrd_gain` (INVERSE=0) | qrd_bcell | 5,104 | waits for cordic_vec and cordic_vec_real |
+| `dln_qrd_bcell`, `dln_qrd_gain` (INVERSE=0) | qrd_bcell | 5,104 | waits for cordic_vec_real |
 | `dln_qrd`, `dln_qrd_array` | qrd | 8,191 | waits for its cells and for qrd_bsub, which is over 40,000 cells |
 | `dln_afb`, `dln_afb_branch` | afb | 13,747 | floorplanned only |
 | `dln_qrd_icell` | qrd_icell | 14,584 | waits for cordic_rot_real |
-| `dln_cordic_vec` | cordic_vec | 23,128 | floorplanned only |
 | `dln_wbank`, `dln_wbank_tables`, `dln_regfile`, `dln_axi_loader`, `dln_commit_ctrl`, `dln_ram_sp`, `dln_stat_counter` | wbank | 22,561 | missed after two attempts |
 | `dln_canc` | canc_reduced | 27,195 | detailed routing stopped unfinished |
 
@@ -449,18 +449,18 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- Layout (`make pnr`, see Layout) is complete for sixteen of the small build's blocks,
+- Layout (`make pnr`, see Layout) is complete for seventeen of the small build's blocks,
   which meet every check at both corners, so `make pnr` fails. The weight bank missed
   after two attempts: at 30% utilization its global routing ends with 1,608 overflowed
   edges between its 73 macros and 5,012 pins. canc_reduced's detailed routing at 40%
   utilization was stopped unfinished and its second attempt has not been run,
-  cordic_vec_real was floorplanned only, ingress_elem and ingress_cal were placed but not
-  routed, afb was stopped after its floorplan, and cordic_rot_real, cmac_sum_reduced and
-  canc_cmac have not been run, because each detailed route takes 30 to 80 minutes and only
-  two fit in memory at once. cordic_vec is described in Layout. The units laid out around
-  sub-blocks wait on those, and the top level also waits on the canceller, the beam sum
-  and the back-substitution, which are over 40,000 cells at the small build's size. The
-  modules that are in no passing block are listed in Layout.
+  cordic_vec_real was floorplanned only, ingress_elem and ingress_cal were placed but
+  not routed, afb was stopped after its floorplan, and cordic_rot_real, cmac_sum_reduced
+  and canc_cmac have not been run, because each detailed route takes 30 to 80 minutes
+  and only two fit in memory at once. The units laid out around sub-blocks wait on
+  those, and the top level also waits on the canceller, the beam sum and the
+  back-substitution, which are over 40,000 cells at the small build's size. The modules
+  that are in no passing block are listed in Layout.
 - The small build's canceller keeps its four weight RAMs of exactly 4,096 bits in flops,
   because only larger arrays go to macros, and that puts it at 99,916 cells, over the
   layout limit. With arrays of 4,096 bits in register-file macros it synthesizes to 7,877
