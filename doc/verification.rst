@@ -1249,14 +1249,14 @@ empty ``HOME``.
    :header-rows: 1
 
    * - Stage
-     - Last clean-clone run, beside one detailed layout route
-     - Run before, alone on the machine, three top-level tests fewer
+     - Last clean-clone run, one detailed layout route beside its first 25 minutes
+     - Earlier run, alone on the machine, four top-level tests fewer
    * - ``coverage`` (instrumented suite, with ``lint`` and ``elab`` beside it)
-     - 1,443 s, 114 tests passed and the two listed known failures
+     - 1,509 s, 115 tests passed and the two listed known failures
      - 1,243 s
    * - ``formal`` and ``mutants`` side by side
-     - 525 s (mutants), 10 formal tasks passed
+     - 534 s (mutants), 10 formal tasks passed
      - 499 s (mutants)
    * - Total, with the package installation
-     - 33 min (1,974 s)
+     - 34 min (2,056 s)
      - 29 min (1,759 s)
