@@ -1249,14 +1249,14 @@ empty ``HOME``.
    :header-rows: 1
 
    * - Stage
-     - Last clean-clone run, one detailed layout route beside its first 25 minutes
-     - Earlier run, alone on the machine, four top-level tests fewer
+     - Last clean-clone run, alone on the machine
+     - Run before, one detailed layout route beside its first 25 minutes
    * - ``coverage`` (instrumented suite, with ``lint`` and ``elab`` beside it)
-     - 1,509 s, 115 tests passed and the two listed known failures
-     - 1,243 s
+     - 1,457 s, 115 tests passed and the two listed known failures
+     - 1,509 s
    * - ``formal`` and ``mutants`` side by side
-     - 534 s (mutants), 10 formal tasks passed
-     - 499 s (mutants)
+     - 562 s (mutants), 10 formal tasks passed
+     - 534 s (mutants)
    * - Total, with the package installation
+     - 34 min (2,027 s)
      - 34 min (2,056 s)
-     - 29 min (1,759 s)

@@ -69,40 +69,39 @@ make check
 
 `make check` runs `make lint elab coverage formal mutants`, with `make lint elab` beside
 `make coverage` and `make formal` beside `make mutants`, and CI runs it. A clean-clone
-`bash .ci/run` with an empty `HOME` passed in 34 minutes (2,056 s with the package
-installation, instrumented suite 1,509 s with 115 tests passed and the two listed known
-failures, mutants 534 s beside the formal proofs) on the 8-core machine, with one
-detailed layout route sharing its first 25 minutes. Alone on the machine, an earlier
-suite with four top-level tests fewer took 29 minutes (1,759 s). `make lint` runs
-Verilator `-Wall` and slang on both builds, and `make elab` runs the Yosys structural
-check. `make coverage` is `make test` on instrumented builds followed by the coverage
-report. It runs every unit and top-level test with the same seeds, assertions and known
-issues, fails on any other failing test, and then fails below 90% of the RTL's lines or
-branches or on a cover point that is missed and not listed. `make test` runs the same
-suite without instrumentation for quick runs and ends with a pass and fail count. To run
-one top-level test, build its testbench with `make tb-large` or `make tb-small` and then
-run `make top CFG=<build> TEST=<test> SEED=<seed>`, with the seed that
-`dv/top/tests.list` gives the test. `make formal` runs the SymbiYosys proofs of the
-deskew FIFO, skid buffer, commit controller, AXI loader and the snapshot unit's issue
-schedule and restart settings (all unbounded). `make mutants` runs the table of 30
-deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a copy of `rtl/`
-against the test that must catch it, and `MUTANT_ROWS=m07,m10` runs only the rows named.
-Where the suite that has just run passed a mutant's test on the same sources, that
-verdict serves as the test's run on the unmodified RTL. `make proto` regenerates the
-prototype table, and `make synth` runs the RAM wrapper check (`make ram-check`) and the
-unit synthesis and timing. `make gates` takes the small build's synthesized netlist to
-gate level in groups of units, each run with the other units simulated from their RTL
-(see Measured results). For each group in `GATES_RESET_GROUPS` it starts every flop at X
-in Icarus with the ASAP7 cell models, holds `rst_ni` low for 8 cycles and checks every
-control output of the reset table in the interface specification for 200 cycles after
-the release. It also compares them with the table's values during reset and the clearing
-sweep. For each group in `GATES_GROUPS` it runs `dp_smoke` on `tb_top` in Verilator,
-built with `DLN_GATES` and without the bound checkers, which need the RTL hierarchy.
-`make pnr` lays out the small build's blocks with the OpenROAD flow, which must be in
-`$FLOW_HOME`. The tests need Verilator 5, slang, Yosys, SymbiYosys with Yices and
-Bitwuzla, eqy, Verible, Python 3 with NumPy and SciPy. The documents in `doc/` are the
-Delano-DBF interface specification, the Delano-DBF microarchitecture, Filter banks,
-Design review and Verification. The C register header is `sw/dln_regs.h`.
+`bash .ci/run` with an empty `HOME`, alone on the 8-core machine, passed in 34 minutes
+(2,027 s with the package installation, instrumented suite 1,457 s with 115 tests passed
+and the two listed known failures, mutants 562 s beside the formal proofs). The run
+before it, on the same sources with one detailed layout route sharing its first 25
+minutes, took 2,056 s. `make lint` runs Verilator `-Wall` and slang on both builds, and
+`make elab` runs the Yosys structural check. `make coverage` is `make test` on
+instrumented builds followed by the coverage report. It runs every unit and top-level
+test with the same seeds, assertions and known issues, fails on any other failing test,
+and then fails below 90% of the RTL's lines or branches or on a cover point that is
+missed and not listed. `make test` runs the same suite without instrumentation for quick
+runs and ends with a pass and fail count. To run one top-level test, build its testbench
+with `make tb-large` or `make tb-small` and then run `make top CFG=<build> TEST=<test>
+SEED=<seed>`, with the seed that `dv/top/tests.list` gives the test. `make formal` runs
+the SymbiYosys proofs of the deskew FIFO, skid buffer, commit controller, AXI loader and
+the snapshot unit's issue schedule and restart settings (all unbounded). `make mutants`
+runs the table of 30 deliberate one-line RTL faults in `dv/mutants/table.tsv`, each on a
+copy of `rtl/` against the test that must catch it, and `MUTANT_ROWS=m07,m10` runs only
+the rows named. Where the suite that has just run passed a mutant's test on the same
+sources, that verdict serves as the test's run on the unmodified RTL. `make proto`
+regenerates the prototype table, and `make synth` runs the RAM wrapper check (`make
+ram-check`) and the unit synthesis and timing. `make gates` takes the small build's
+synthesized netlist to gate level in groups of units, each run with the other units
+simulated from their RTL (see Measured results). For each group in `GATES_RESET_GROUPS`
+it starts every flop at X in Icarus with the ASAP7 cell models, holds `rst_ni` low for 8
+cycles and checks every control output of the reset table in the interface specification
+for 200 cycles after the release. It also compares them with the table's values during
+reset and the clearing sweep. For each group in `GATES_GROUPS` it runs `dp_smoke` on
+`tb_top` in Verilator, built with `DLN_GATES` and without the bound checkers, which need
+the RTL hierarchy. `make pnr` lays out the small build's blocks with the OpenROAD flow,
+which must be in `$FLOW_HOME`. The tests need Verilator 5, slang, Yosys, SymbiYosys with
+Yices and Bitwuzla, eqy, Verible, Python 3 with NumPy and SciPy. The documents in `doc/`
+are the Delano-DBF interface specification, the Delano-DBF microarchitecture, Filter
+banks, Design review and Verification. The C register header is `sw/dln_regs.h`.
 
 ## Measured results
 
@@ -447,9 +446,8 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
   longer null the users and the restarted solver cancels part of them. A float RLS and the
   Wiener solution with the user present end as far below, so `adp_mask` fails in both
   builds.
-- The last clean-clone `.ci/run` took 34 minutes, over the half-hour aim, with a detailed
-  layout route sharing the machine for its first 25 minutes. It has not been timed alone
-  in this state.
+- A clean-clone `.ci/run` takes 34 minutes alone on the machine (2,027 s), over the
+  half-hour aim. The instrumented suite takes 1,457 s of it and the mutants 562 s.
 - Two mutants (m22, m23) are waived: each changes the reset value of a register that is
   reloaded on the first edge after reset, which eqy cannot compare.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
