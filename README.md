@@ -72,7 +72,7 @@ make check
 `bash .ci/run` with an empty `HOME`, alone on the 8-core machine, passed in 34 minutes
 (2,027 s with the package installation, instrumented suite 1,457 s with 115 tests passed
 and the two listed known failures, mutants 562 s beside the formal proofs). The run
-before it, on the same sources with one detailed layout route sharing its first 25
+before it, on the same RTL and tests with one detailed layout route sharing its first 25
 minutes, took 2,056 s. `make lint` runs Verilator `-Wall` and slang on both builds, and
 `make elab` runs the Yosys structural check. `make coverage` is `make test` on
 instrumented builds followed by the coverage report. It runs every unit and top-level
