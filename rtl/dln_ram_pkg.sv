@@ -2,8 +2,8 @@
 
 package dln_ram_pkg;
 
-  // Arrays up to this many bits stay as flops
-  localparam int unsigned RAM_FLOP_BITS = 4096;
+  // Arrays of this many bits or more go to macros
+  localparam int unsigned RAM_MACRO_BITS = 4096;
 
   // Macro families of the platform
   typedef enum logic {

@@ -16,7 +16,7 @@ module dln_ram_sp
 );
 
 `ifdef DLN_RAM_MACROS
-  localparam bit USE_MACRO = (DEPTH * WIDTH > RAM_FLOP_BITS);
+  localparam bit USE_MACRO = (DEPTH * WIDTH >= RAM_MACRO_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
