@@ -55,11 +55,13 @@ elab:
 synth:
 	bash syn/synth.sh $(BUILD)/synth
 
-# Block layout of the small build on ASAP7 (PNR_BLOCKS="a b" picks blocks), then its report
+# Block layout of the small build on ASAP7 (PNR_BLOCKS="a b" picks blocks), then its report.
+# Each block's layout is kept in PNR_STORE under a key of all that it reads.
 PNR_BUILD   ?= $(BUILD)/pnr
+PNR_STORE   ?= /var/tmp/dln-pnr
 pnr:
-	bash syn/pnr.sh $(PNR_BUILD)
-	$(PYTHON) syn/pnr_report.py $(PNR_BUILD)
+	status=0; PNR_STORE=$(PNR_STORE) bash syn/pnr.sh $(PNR_BUILD) || status=1; \
+	  $(PYTHON) syn/pnr_report.py $(PNR_BUILD) || status=1; exit $$status
 
 # RAM wrappers as flops and as macro tiles against the macro models, also run by synth
 ram-check:

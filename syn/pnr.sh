@@ -5,6 +5,7 @@ cd "$(dirname "$0")/.."
 repo=$PWD
 
 out=$(realpath -m "${1:-build/pnr}")
+store=$(realpath -m "${PNR_STORE:-/var/tmp/dln-pnr}")
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 cores=${PNR_CORES:-2}
 target=${PNR_TARGET:-finish}
@@ -12,10 +13,12 @@ max_cells=40000
 
 command -v openroad > /dev/null || { echo "pnr: openroad is not available"; exit 1; }
 command -v yosys > /dev/null || { echo "pnr: yosys is not available"; exit 1; }
+command -v slang > /dev/null || { echo "pnr: slang is not available"; exit 1; }
 [ -f "$FLOW_HOME/Makefile" ] || { echo "pnr: no flow in $FLOW_HOME"; exit 1; }
+mkdir -p "$out" "$store"
 
-# Take the small build's sources, without its parameters
-sources=$(grep -v '^-' rtl/dln_small.f | sed "s|^|$repo/|" | paste -sd ' ' -)
+# Take the small build's source list, without its parameters
+source_list=$(grep -v '^-' rtl/dln_small.f)
 
 # Read the list and count the levels of blocks below each block
 list=$(grep -v '^\s*#' syn/pnr/blocks.list | awk 'NF')
@@ -49,6 +52,66 @@ shared=$(awk '
     for (top in count) if (count[top] > 1) print top
   }' <<< "$list")
 
+# List the source files that a top can reach, in the order of the file list. Each
+# module or package sits in the file of its own name, so a name in a file pulls in
+# that file.
+sources_of() {
+  local top=$1 file name
+  local -A wanted=()
+  local queue=("rtl/$top.sv")
+  while [ ${#queue[@]} -gt 0 ]; do
+    file=${queue[0]}
+    queue=("${queue[@]:1}")
+    [ -z "${wanted[$file]:-}" ] || continue
+    wanted[$file]=1
+    for name in $(grep -o '\bdln_[a-z0-9_]*' "$file" | sort -u); do
+      [ ! -f "rtl/$name.sv" ] || [ -n "${wanted[rtl/$name.sv]:-}" ] || queue+=("rtl/$name.sv")
+    done
+  done
+  for file in $source_list; do
+    [ -z "${wanted[$file]:-}" ] || echo "$file"
+  done
+}
+
+# Fingerprint the tools and the flow once
+tools=$( {
+  openroad -version 2>&1 | head -1
+  yosys -V
+  slang --version | head -1
+  find "$FLOW_HOME/Makefile" "$FLOW_HOME/scripts" "$FLOW_HOME/platforms/asap7" -type f | sort \
+    | xargs sha256sum | sha256sum | cut -c1-64
+} | paste -sd ' ' -)
+config_files=$(find syn/pnr -type f ! -name blocks.list | sort)
+
+# Key every block by all that its layout reads, its children's keys included, so
+# that a result is found again only for the same inputs. Children come first.
+declare -A key=()
+declare -A manifest=()
+for level in $(awk '{print $2}' <<< "$depths" | sort -nu); do
+  while read -r name top rest; do
+    [ "$(depth_of "$name")" = "$level" ] || continue
+    as_macro=no
+    grep -qE "(^| )block:$name( |$)" <<< "$list" && as_macro=yes
+    text="block $name $top $rest"$'\n'"levels below $level, placed as a macro $as_macro"
+    text+=$'\n'"tools $tools"
+    for arg in $rest; do
+      case "$arg" in
+        block:*) text+=$'\n'"child ${arg#block:} ${key[${arg#block:}]}" ;;
+      esac
+    done
+    while read -r file; do
+      text+=$'\n'"file $file $(sha256sum < "$file" | cut -c1-64)"
+    done < <(sources_of "$top"; echo "$config_files")
+    manifest[$name]=$text
+    key[$name]=$(sha256sum <<< "$text" | cut -c1-16)
+  done <<< "$list"
+done
+
+# Write the keys for the report
+while read -r name _; do
+  echo "$name ${key[$name]} $store/$name/${key[$name]}"
+done <<< "$list" > "$out/keys.txt"
+
 # Pick the blocks
 blocks=$(awk -v only="${PNR_BLOCKS:-}" 'only == "" || index(" " only " ", " " $1 " ")' <<< "$list")
 [ -n "$blocks" ] || { echo "pnr: no block matches '${PNR_BLOCKS:-}'"; exit 1; }
@@ -67,9 +130,18 @@ while read -r name top rest; do
       *) echo "pnr: $name has an unknown field '$arg'"; exit 1 ;;
     esac
   done
-  dir=$out/$name
+  dir=$store/$name/${key[$name]}
   results=$dir/results/asap7/$name/base
   reports=$dir/reports/asap7/$name/base
+
+  # Report a passing result of the same key instead of running again
+  if [ -f "$dir/pass" ]; then
+    echo "pnr: $name key ${key[$name]} passed on $(cut -d' ' -f1 "$dir/pass"), not run again"
+    continue
+  fi
+  mkdir -p "$dir"
+  echo "${manifest[$name]}" > "$dir/manifest.txt"
+  sources=$(sources_of "$top" | sed "s|^|$repo/|" | paste -sd ' ' -)
 
   # Find the blocks placed here as macros and their abstracts
   blackboxes=()
@@ -83,7 +155,7 @@ while read -r name top rest; do
   for child in "${children[@]}"; do
     read -r _ child_top child_rest <<< "$(awk -v name="$child" '$1 == name' <<< "$list")"
     [ -n "${child_top:-}" ] || { echo "pnr: $name places an unknown block '$child'"; exit 1; }
-    child_results=$out/$child/results/asap7/$child/base
+    child_results=$store/$child/${key[$child]}/results/asap7/$child/base
     macro=$child_top
     abstract=$child_results/$child_top
     pairs=$(printf '%s\n' $child_rest | awk '/=/ && !/^flow:/')
@@ -98,22 +170,11 @@ while read -r name top rest; do
     block_macros+=("$macro")
     abstracts+=("$abstract")
     macro_pins+=("$macro" "M$((6 + $(depth_of "$child")))")
-    [ -f "$child_results/$child_top.lef" ] || missing+=" $child"
+    [ -f "$store/$child/${key[$child]}/pass" ] || missing+=" $child"
   done
   [ -z "$missing" ] || abstracts=()
   as_macro=$(awk -v field="block:$name" '{for (i = 3; i <= NF; i++) if ($i == field) print $1}' \
     <<< "$list")
-
-  # Start a block afresh when its line, its place in the hierarchy or the lines of
-  # its renamed blocks have changed, because the flow only follows files
-  line=$(echo $name $top $rest, levels below $(depth_of "$name"), placed by ${as_macro:-none})
-  [ ${#block_names[@]} -eq 0 ] || line+=", renamed ${block_names[*]}"
-  if [ -f "$dir/block.line" ] && [ "$(cat "$dir/block.line")" != "$line" ]; then
-    echo "pnr: $name has changed since its last run, starting it again"
-    rm -rf "$dir"
-  fi
-  mkdir -p "$dir"
-  echo "$line" > "$dir/block.line"
 
   # Find the RAM macros the wrappers pick, which slang reports as unknown modules
   slang_params=()
@@ -133,8 +194,8 @@ while read -r name top rest; do
   fi
   placed="macros ${macros[*]:-none}"
   [ ${#block_macros[@]} -eq 0 ] || placed+=", blocks ${block_macros[*]}"
-  echo "pnr: $name ($top ${params[*]:-}, $placed) started at $(date +%H:%M), $cores cores," \
-    "target $target"
+  echo "pnr: $name key ${key[$name]} ($top ${params[*]:-}, $placed) started at $(date +%H:%M)," \
+    "$cores cores, target $target, in $dir"
   start=$SECONDS
 
   flow() {
@@ -205,39 +266,29 @@ while read -r name top rest; do
   [ "$target" = synth ] && continue
 
   if [ -n "$missing" ]; then
-    echo "pnr: $name FAILED, no abstract of$missing, lay those out first"
+    echo "pnr: $name FAILED, no passing layout of$missing, lay those out first"
     failed=$((failed + 1))
     continue
   fi
 
-  # Copy the abstracts of shared modules under their macro names, with the time
-  # stamps of the originals, which decide below when the floorplan is redone
+  # Copy the abstracts of shared modules under their macro names
   for ((i = 0; i < ${#renamed[@]}; i += 2)); do
     from=${renamed[i]}
     to=${renamed[i + 1]}
+    [ ! -f "$to.lef" ] || continue
     mkdir -p "$(dirname "$to")"
     for suffix in .lef _WC.lib _BC.lib; do
-      if [ "$from$suffix" -nt "$to$suffix" ]; then
-        sed "s/\b$(basename "$from")\b/$(basename "$to")/g" "$from$suffix" > "$to$suffix"
-        touch -r "$from$suffix" "$to$suffix"
-      fi
+      sed "s/\b$(basename "$from")\b/$(basename "$to")/g" "$from$suffix" > "$to$suffix"
     done
-    gds=$(dirname "$from")/6_final.gds
-    if [ "$gds" -nt "$(dirname "$to")/6_final.gds" ]; then
-      if ! klayout -zz -rd source="$gds" -rd target="$(dirname "$to")/6_final.gds" \
-        -rd old="$(basename "$from")" -rd new="$(basename "$to")" \
-        -r "$repo/syn/pnr/rename_gds.py" > "$dir/rename_gds.log" 2>&1; then
-        echo "pnr: $name FAILED renaming the layout of $(basename "$to") (see $dir/rename_gds.log)"
-        failed=$((failed + 1))
-        continue 2
-      fi
-      touch -r "$gds" "$(dirname "$to")/6_final.gds"
+    if ! klayout -zz -rd source="$(dirname "$from")/6_final.gds" \
+      -rd target="$(dirname "$to")/6_final.gds" \
+      -rd old="$(basename "$from")" -rd new="$(basename "$to")" \
+      -r "$repo/syn/pnr/rename_gds.py" > "$dir/rename_gds.log" 2>&1; then
+      rm -f "$to.lef"
+      echo "pnr: $name FAILED renaming the layout of $(basename "$to") (see $dir/rename_gds.log)"
+      failed=$((failed + 1))
+      continue 2
     fi
-  done
-
-  # Take new abstracts into the floorplan, which the flow does not track
-  for abstract in "${abstracts[@]}"; do
-    [ ! "$abstract.lef" -nt "$results/1_synth.odb" ] || rm -f "$results/1_synth.odb"
   done
 
   if ! flow "$target" > "$dir/flow.log" 2>&1; then
@@ -262,11 +313,22 @@ while read -r name top rest; do
       continue
     fi
   fi
-  echo "pnr: $name done in $((SECONDS - start)) s"
+  echo "pnr: $name ran to $target in $((SECONDS - start)) s"
+
+  # Keep a finished block that meets every check as the result of its key
+  if [ "$target" = finish ]; then
+    if row=$(python3 syn/pnr_report.py --block "$name" "$dir"); then
+      echo "$(date -u +%Y-%m-%dT%H:%MZ) $row" > "$dir/pass"
+      echo "pnr: $name passed, kept under key ${key[$name]}"
+    else
+      echo "pnr: $name MISSED: $row"
+      failed=$((failed + 1))
+    fi
+  fi
 done <<< "$blocks"
 
 if [ "$failed" -ne 0 ]; then
   echo "pnr: $failed blocks FAILED"
   exit 1
 fi
-echo "pnr: every block ran, read the results with syn/pnr_report.py $out"
+echo "pnr: every block picked ran or had a passing result"
