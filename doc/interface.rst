@@ -188,11 +188,21 @@ samples between the marked beats.
    the sample popped in the cycle of the read.
 
 A lane's ``tready`` is high whenever its logic is out of reset and the clearing sweep is
-done, unless its FIFO is full and not popped in the same cycle. Before release, a FIFO
-that fills (a skew of more than 31 samples) counts an overrun on that lane, sets
-``IRQ_STATUS.ALIGN_FAIL`` and restarts alignment: every enabled lane empties its FIFO and
-discards beats until its next marked beat. After release a lane writes and pops one entry
-per cycle, so its FIFO level stays at the skew it was released with.
+done, unless its FIFO is full and not popped in the same cycle. After release a lane
+writes and pops one entry per cycle, so its FIFO level stays at the skew it was released
+with.
+
+Before release, a FIFO that fills (a skew of more than 31 samples) restarts alignment. A
+lane that accepts its marked beat in cycle ``a`` holds 32 entries from cycle ``a + 32``.
+The first cycle in which an enabled lane must write into its full FIFO counts an overrun
+on every such lane and sets ``IRQ_STATUS.ALIGN_FAIL``. The lanes empty their FIFOs at the
+end of the next cycle, the flush cycle. In the flush cycle every lane still holds its
+entries, so a full FIFO keeps ``tready`` low, but no overrun is counted and no release can
+start, even if every enabled lane holds its marked beat by then. Beats accepted in the
+overrun cycle and in the flush cycle are discarded, marked beats among them, and from the
+cycle after the flush every enabled lane discards beats until its next marked beat. A sync
+pulse in the overrun cycle empties the FIFOs in its own cycle instead, and no flush cycle
+follows.
 
 After release, a cycle without a beat on an enabled lane is a gap. The lane writes a zero
 in that sample's slot and counts the gap, so a beat that is lost never moves the lane in

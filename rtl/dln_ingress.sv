@@ -57,6 +57,7 @@ module dln_ingress
   align_state_e                     state_d;
   logic                             sync_take;
   logic                             restart;
+  logic                             restart_q;
   logic                             flush;
   logic                             search;
   logic                             read;
@@ -117,8 +118,8 @@ module dln_ingress
   assign read       = (state_q == ALIGN_PRIME) | (state_q == ALIGN_RUN);
   assign live       = (state_q == ALIGN_RUN);
   assign emit       = live & ~sync_take;
-  assign restart    = search & (|lane_overrun);
-  assign flush      = sync_take | restart;
+  assign restart    = search & ~restart_q & (|lane_overrun);
+  assign flush      = sync_take | restart_q;
   assign all_marked = &(lane_marked | ~lane_en_q);
   assign frame_open = ((state_q == ALIGN_RUN) | (state_q == ALIGN_HOLD)) & (slot_q != SLOT_LAST);
 
@@ -135,7 +136,7 @@ module dln_ingress
           end
         end
         ALIGN_SEARCH: begin
-          if (!restart && all_marked) begin
+          if (!restart && !restart_q && all_marked) begin
             state_d = ALIGN_PRIME;
           end
         end
@@ -153,6 +154,17 @@ module dln_ingress
       state_q <= ALIGN_IDLE;
     end else begin
       state_q <= state_d;
+    end
+  end
+
+  // Flush the lanes in the cycle after an overrun, so that no path runs from one lane into
+  // another. The lanes keep their state in that cycle, so it neither releases nor counts an
+  // overrun. A pulse in the overrun cycle has flushed them already.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= restart & ~sync_take;
     end
   end
 
@@ -345,7 +357,7 @@ module dln_ingress
   assign ingress_wbank_mask_active = mask_active_q;
   assign ingress_wbank_gap = lane_gap_p0;
   assign ingress_wbank_underrun = lane_underrun;
-  assign ingress_wbank_overrun = lane_overrun | lane_slip_overrun;
+  assign ingress_wbank_overrun = (lane_overrun & {N_ELEM{~restart_q}}) | lane_slip_overrun;
   assign ingress_wbank_link_drop = lane_link_drop_p0;
   assign ingress_wbank_missed_mark = lane_missed_mark;
 

@@ -50,10 +50,6 @@ package dln_env_pkg;
     longint unsigned clip_cycle[$];
     bit [MAX_BEAM-1:0] clip_beams[$];
 
-    local bit release_armed;
-    local longint armed_pulse_cycle;
-    local int mark_scan;
-
     function new(int n_elem, int n_user, int n_aux, int seed, virtual dln_sys_if sys,
                  virtual dln_apb_if apb_vif, virtual dln_axi_if axi_vif,
                  virtual dln_lane_if lane_vif, virtual dln_beam_if beam_vif);
@@ -113,7 +109,6 @@ package dln_env_pkg;
       repeat (cycles) @(posedge sys.clk);
       sys.rst_n <= 1'b1;
       reset_release_cycle = sys.cycle + 1;
-      release_armed = 0;
       model.reset();
       beams.clear();
     endtask
@@ -153,8 +148,8 @@ package dln_env_pkg;
       write_reg(REG_SYNC_TIME_HI, sync_time[63:32]);
     endtask
 
-    // Pulse sync_i for one cycle and arm the release watch; with a phase, pulse on the cycle
-    // whose sample time has that remainder modulo 16
+    // Pulse sync_i for one cycle, which starts the model's alignment search; with a phase,
+    // pulse on the cycle whose sample time has that remainder modulo 16
     task pulse_sync(int phase = -1);
       longint pulse;
       @(posedge sys.clk);
@@ -169,53 +164,23 @@ package dln_env_pkg;
       @(posedge sys.clk);
       sys.sync <= 1'b0;
       model.sync_pulse(pulse);
-      armed_pulse_cycle = pulse;
-      mark_scan = 0;
-      while (mark_scan < lanes.mark_cycle.size() && lanes.mark_cycle[mark_scan] <= pulse)
-        mark_scan++;
-      release_armed = 1;
       dln_report::note($sformatf("sync pulse in cycle %0d", pulse));
     endtask
 
-    // Release follows the last enabled lane's marked beat by two cycles
+    // Pulse sync_i in a given cycle, which must be at least two cycles ahead
+    task pulse_sync_at(longint pulse_cycle);
+      void'(dln_report::check(longint'(sys.cycle) + 2 <= pulse_cycle, $sformatf(
+                              "sync pulse for cycle %0d set up too late", pulse_cycle)));
+      while (longint'(sys.cycle) < pulse_cycle - 2) @(posedge sys.clk);
+      pulse_sync();
+      dln_report::check_eq(model.pulse_cycle, pulse_cycle, "cycle of the sync pulse");
+    endtask
+
+    // Step the model's alignment search through the cycles whose beats have been presented
     local task watch_release();
-      longint index[MAX_ELEM];
-      longint seen_cycle[MAX_ELEM];
-      bit [31:0] seen;
       forever begin
         @(posedge sys.clk);
-        if (!release_armed) begin
-          seen = 0;
-          continue;
-        end
-        while (mark_scan < lanes.mark_cycle.size()) begin
-          int lane = lanes.mark_lane[mark_scan];
-          if (model.armed_lane_en[lane] && !seen[lane] && lanes.mark_cycle[mark_scan] > armed_pulse_cycle) begin
-            seen[lane] = 1'b1;
-            index[lane] = lanes.mark_index[mark_scan];
-            seen_cycle[lane] = lanes.mark_cycle[mark_scan];
-          end
-          mark_scan++;
-        end
-        if (seen == model.armed_lane_en) begin
-          longint last_cycle = -1;
-          int last_lane = 0;
-          for (int e = 0; e < n_elem; e++) begin
-            if (seen[e] && seen_cycle[e] > last_cycle) begin
-              last_cycle = seen_cycle[e];
-              last_lane  = e;
-            end
-          end
-          model.release_lanes(last_cycle + 2, index, last_lane);
-          release_armed = 0;
-          seen = 0;
-          dln_report::note($sformatf(
-                           "lanes release in cycle %0d, last lane %0d, generation %0d",
-                           last_cycle + 2,
-                           last_lane,
-                           model.gen
-                           ));
-        end
+        model.search_until(longint'(sys.cycle) - 1);
       end
     endtask
 

@@ -16,6 +16,7 @@ package dln_ref_pkg;
   localparam int unsigned BEAMFORMER_START = 41;
   localparam int unsigned WEIGHT_SHOW = BEAMFORMER_START + 2;
   localparam bit [31:0] INGRESS_TARGETS = (32'd1 << TGT_CAL) | (32'd1 << TGT_MASK);
+  localparam int unsigned LANE_FIFO_DEPTH = 32;
 
   // What the delivery rules make of an output block
   typedef enum int {
@@ -121,6 +122,19 @@ package dln_ref_pkg;
     longint pulse_cycle;
     bit [31:0] armed_lane_en;
 
+    // Alignment search from the last pulse: FIFO entries written since each lane's marked
+    // beat, the overruns and refused beats it predicts, and the cycles in which it restarted
+    bit searching;
+    bit flush_due;
+    longint search_from;
+    longint searched_to;
+    int search_level[MAX_ELEM];
+    longint search_index[MAX_ELEM];
+    longint search_cycle[MAX_ELEM];
+    int align_overruns[MAX_ELEM];
+    int refused_beats[MAX_ELEM];
+    longint align_restarts[$];
+
     // Commits, with the entries that the last sync pulse cancelled and the cycles in which a
     // pulse or a cancel last removed entries
     dln_entry_t pending[$];
@@ -189,6 +203,15 @@ package dln_ref_pkg;
       gen = 0;
       running = 0;
       aligning = 0;
+      searching = 0;
+      flush_due = 0;
+      searched_to = 0;
+      for (int e = 0; e < MAX_ELEM; e++) begin
+        search_level[e] = 0;
+        align_overruns[e] = 0;
+        refused_beats[e] = 0;
+      end
+      align_restarts.delete();
       pending.delete();
       sync_cancelled.delete();
       sync_cancel_cycle = TIME_NONE;
@@ -269,6 +292,8 @@ package dln_ref_pkg;
 
     function void sync_pulse(longint cycle);
       advance(cycle);
+      search_until(cycle - 1);
+      if (searching && searched_to < cycle) search_step(cycle, 1'b1);
       if (running_at(cycle)) begin
         longint pulse_time = time_at(cycle);
         timelines[$].pulse_cycle = cycle;
@@ -289,10 +314,103 @@ package dln_ref_pkg;
           irq_status[IRQ_SYNC_CANCEL] = 1'b1;
         end
       end
+
+      // Look for marked beats after the frame in progress, or from the next cycle
+      if (running_at(cycle)) search_from = cycle + 16 - (time_at(cycle) & 15);
+      else if (!searching || search_from <= cycle) search_from = cycle + 1;
+      searching = 1;
+      flush_due = 0;
+      searched_to = cycle;
+      for (int e = 0; e < MAX_ELEM; e++) search_level[e] = 0;
       running = 0;
       aligning = 1;
       pulse_cycle = cycle;
       armed_lane_en = lane_en_reg & elem_mask();
+    endfunction
+
+    // Link index of the beat that a lane presents in a cycle, -1 without one
+    function longint presented_beat(int lane, longint cycle);
+      longint index;
+      if (!lanes.active || lanes.silent[lane]) return -1;
+      index = lanes.index_at(lane, cycle);
+      if (index < 0 || index >= lanes.length || lanes.hole[lane][index]) return -1;
+      return index;
+    endfunction
+
+    // Step the alignment search through every cycle up to one whose beats have been presented
+    function void search_until(longint cycle);
+      if (!searching) begin
+        if (cycle > searched_to) searched_to = cycle;
+        return;
+      end
+      for (longint step = searched_to + 1; step <= cycle && searching; step++) search_step(step);
+      if (cycle > searched_to) searched_to = cycle;
+    endfunction
+
+    // One cycle of the search. A lane writes an entry every cycle from its marked beat. The
+    // first write into a full FIFO counts an overrun on every full lane, and the lanes empty
+    // their FIFOs at the end of the next cycle, the flush cycle, in which a full FIFO still
+    // refuses beats. A pulse empties them in its own cycle instead.
+    local function void search_step(longint cycle, bit pulse = 0);
+      bit [31:0] full = 0;
+      bit all_marked = 1;
+      longint last_cycle = -1;
+      int last_lane = 0;
+      if (cycle < search_from) return;
+      for (int e = 0; e < n_elem; e++) begin
+        longint index;
+        if (!armed_lane_en[e]) continue;
+        index = presented_beat(e, cycle);
+        if (search_level[e] == LANE_FIFO_DEPTH) begin
+          full[e] = 1'b1;
+          if (index >= 0) refused_beats[e]++;
+        end else if (search_level[e] > 0) begin
+          search_level[e]++;
+        end else if (index >= 0 && lanes.mark[e][index] && !pulse) begin
+          search_level[e] = 1;
+          search_index[e] = index;
+          search_cycle[e] = cycle;
+        end
+        if (search_level[e] == 0) all_marked = 0;
+      end
+
+      // Empty every FIFO at the end of the flush cycle, which neither counts nor releases
+      if (flush_due) begin
+        for (int e = 0; e < MAX_ELEM; e++) search_level[e] = 0;
+        flush_due = 0;
+        return;
+      end
+
+      // Restart on any full FIFO, even in the cycle the last lane takes its marked beat
+      if (full != 0) begin
+        for (int e = 0; e < MAX_ELEM; e++) if (full[e]) align_overruns[e]++;
+        flush_due = 1;
+        irq_status[IRQ_ALIGN_FAIL] = 1'b1;
+        align_restarts.push_back(cycle);
+        dln_report::note($sformatf("model: alignment restarts in cycle %0d on lanes 0x%0h", cycle,
+                                   full));
+        return;
+      end
+      if (!all_marked || pulse) return;
+
+      // Release two cycles after the last marked beat
+      for (int e = 0; e < n_elem; e++) begin
+        if (armed_lane_en[e] && search_cycle[e] > last_cycle) begin
+          last_cycle = search_cycle[e];
+          last_lane  = e;
+        end
+      end
+      searching = 0;
+      release_lanes(cycle + 2, search_index, last_lane);
+      dln_report::note($sformatf("lanes release in cycle %0d, last lane %0d, generation %0d",
+                                 cycle + 2, last_lane, gen));
+    endfunction
+
+    // Overruns counted by the search on a lane since the last call, for the OVERRUNS read
+    function int take_align_overruns(int lane);
+      int count = align_overruns[lane];
+      align_overruns[lane] = 0;
+      return count;
     endfunction
 
     // Release two cycles after the last enabled lane accepted its marked beat. Entries kept at
@@ -433,7 +551,11 @@ package dln_ref_pkg;
                           ));
       advance(cycle);
       case (addr)
-        REG_PENDING: expected = pending_targets();
+        REG_PENDING: begin
+          // Entries that a pulse cancels read as pending until the cycle after it
+          expected = pending_targets();
+          if (cycle == sync_cancel_cycle) foreach (sync_cancelled[i]) expected |= sync_cancelled[i].targets;
+        end
         REG_EPOCH_USER: for (int b = 0; b < n_user; b++) expected[8*b+:8] = user_active_epoch[b];
         REG_EPOCH_OTHER: expected = {8'h00, mask_epoch, cal_epoch, aux_epoch};
         REG_MASK_ACTIVE: begin

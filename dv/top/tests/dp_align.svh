@@ -14,57 +14,42 @@ class dp_align extends dp_lane_base;
     env.lanes.skew[late_lane] = 16;
   endfunction
 
-  // Pulse sync_i in a given cycle without the environment's release watch, which would
-  // align on the first marked beats after the pulse
-  task pulse_unarmed(longint pulse_cycle);
-    do @(posedge env.sys.clk); while (longint'(env.cycle()) < pulse_cycle - 1);
-    env.sys.sync <= 1'b1;
-    @(posedge env.sys.clk);
-    env.sys.sync <= 1'b0;
-    env.model.sync_pulse(pulse_cycle);
-    dln_report::note($sformatf("dp_align: sync pulse in cycle %0d, release watch off", pulse_cycle
-                     ));
-  endtask
-
-  // Release every enabled lane on its copy of one marked beat, two cycles after the last
-  task release_on(int mark);
-    longint index[MAX_ELEM];
-    longint last_cycle = -1;
-    int last_lane = 0;
+  // Wait for the release that the model's search decides, and check that every enabled lane
+  // released on its copy of one marked beat, as the stimulus was built for
+  task expect_release_on(int mark, string label);
     bit [31:0] enabled = env.model.armed_lane_en;
+    env.wait_running();
     for (int e = 0; e < env.n_elem; e++) begin
-      longint seen;
-      index[e] = mark;
       if (!enabled[e]) continue;
-      seen = longint'(env.lanes.present_cycle(e, mark));
-      if (seen > last_cycle) begin
-        last_cycle = seen;
-        last_lane  = e;
-      end
+      dln_report::check_eq(env.model.timelines[$].mark_index[e], mark, $sformatf(
+                           "%s: model release mark of lane %0d", label, e));
+      void'(dln_report::check(env.lanes.accepted(e, mark), $sformatf(
+                              "%s: lane %0d did not take its marked beat %0d", label, e, mark)));
     end
-    while (longint'(env.cycle()) < last_cycle + 2) @(posedge env.sys.clk);
-    for (int e = 0; e < env.n_elem; e++)
-      if (enabled[e])
-        void'(dln_report::check(
-            env.lanes.accepted(
-                e, mark
-            ),
-            $sformatf(
-                "lane %0d did not take its marked beat %0d", e, mark)
-        ));
-    env.model.release_lanes(last_cycle + 2, index, last_lane);
-    dln_report::note($sformatf(
-                     "dp_align: lanes release in cycle %0d on mark %0d, last lane %0d",
-                     last_cycle + 2,
-                     mark,
-                     last_lane
-                     ));
+    dln_report::note($sformatf("%s: lanes release in cycle %0d on mark %0d", label,
+                               env.model.timelines[$].release_cycle, mark));
   endtask
 
-  // ALIGN_FAIL must rise once the filling lane has written its 32 entries, not before
+  // The model's search must restart on exactly one lane's overrun per failed alignment
+  function void expect_search_restarts(int lane, int restarts, string label);
+    dln_report::check_eq(env.model.align_restarts.size(), restarts, {label, ": model restarts"});
+    for (int e = 0; e < env.n_elem; e++)
+      dln_report::check_eq(env.model.align_overruns[e], (e == lane) ? restarts : 0, $sformatf(
+                           "%s: model overruns of lane %0d", label, e));
+    env.model.align_restarts.delete();
+  endfunction
+
+  // ALIGN_FAIL must rise once the filling lane has written its 32 entries, not before, and not
+  // before the model's restart
   task expect_align_fail(string label, longint mark_cycle);
     longint seen_cycle;
     wait_irq_bit(IRQ_ALIGN_FAIL, 200, seen_cycle);
+    void'(dln_report::check(
+        env.model.irq_status[IRQ_ALIGN_FAIL] && seen_cycle > env.model.align_restarts[$],
+        $sformatf("%s: ALIGN_FAIL seen in cycle %0d, model restart in cycle %0d", label,
+                  seen_cycle, env.model.align_restarts.size() > 0 ? env.model.align_restarts[$] : -1)
+    ));
+    env.model.irq_status[IRQ_ALIGN_FAIL] = 1'b0;
     dln_report::note($sformatf(
                      "%s: ALIGN_FAIL seen in cycle %0d, filling lane marked in cycle %0d",
                      label,
@@ -162,13 +147,14 @@ class dp_align extends dp_lane_base;
     env.lanes.start();
     env.wait_cycles(2);
     first_cycle = longint'(env.lanes.present_cycle(late_lane, mark_at));
-    pulse_unarmed(first_cycle - 3);
+    env.pulse_sync_at(first_cycle - 3);
     check_aligning("first alignment");
 
     // The late lane aligns alone and fills its FIFO, then every lane takes the next mark
     expect_align_fail("first alignment", first_cycle);
-    release_on(mark_at + period);
-    expected_overruns[late_lane] = 1;
+    expect_release_on(mark_at + period, "first alignment");
+    expect_search_restarts(late_lane, 1, "first alignment");
+    check_refused("first alignment");
     check_running("first alignment");
     env.commit_ok(env.all_user_targets(), env.commit_time(128), 8'd1);
     env.wait_cycles(1200);
@@ -182,16 +168,16 @@ class dp_align extends dp_lane_base;
     env.lanes.add_gap(missing_lane, mark, 1);
     first_cycle = longint'(env.lanes.present_cycle(fill_lane, mark));
     env.set_sync_time(64'h0000_0000_0020_0000);
-    pulse_unarmed(first_cycle - 40);
+    env.pulse_sync_at(first_cycle - 40);
     check_aligning("missing mark");
     expect_align_fail("missing mark", first_cycle);
-    release_on(mark + period);
-    expected_overruns[fill_lane] = 1;
+    expect_release_on(mark + period, "missing mark");
+    expect_search_restarts(fill_lane, 1, "missing mark");
+    check_refused("missing mark");
     check_running("missing mark");
     env.wait_cycles(1200);
     check_lane_counters("missing mark");
     check_quiet("missing mark");
-    env.lanes.clear_refused();
 
     // Re-sync with one lane silent and another streaming, both disabled at the pulse
     dln_report::note($sformatf(

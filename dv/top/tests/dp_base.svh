@@ -168,6 +168,16 @@ virtual class dp_base extends dln_test;
     dln_report::check_eq(env.lanes.refused_total(), 0, "beats refused by the lanes");
   endtask
 
+  // Beats refused by each lane against the model's alignment search, then clear both counts
+  task check_refused(string label);
+    for (int e = 0; e < env.n_elem; e++) begin
+      dln_report::check_eq(env.lanes.refused[e], env.model.refused_beats[e], $sformatf(
+                           "%s: beats refused by lane %0d", label, e));
+      env.model.refused_beats[e] = 0;
+    end
+    env.lanes.clear_refused();
+  endtask
+
   // Read a commit register and compare it with the model in the cycle the read completes
   task expect_commit_reg(bit [11:0] addr, string what);
     bit [31:0] value;

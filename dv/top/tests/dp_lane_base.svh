@@ -59,9 +59,11 @@ virtual class dp_lane_base extends dp_base;
     dln_report::check_eq(status[7:4], 4'(env.model.gen), "STATUS.GEN after the release");
   endtask
 
-  // Read every lane counter and compare with the expected counts, then clear the expectation
+  // Read every lane counter and compare with the expected counts, with the overruns that the
+  // model's alignment search counted, then clear the expectation
   task check_lane_counters(string when);
     bit [31:0] value;
+    for (int e = 0; e < env.n_elem; e++) expected_overruns[e] += env.model.take_align_overruns(e);
     for (int e = 0; e < env.n_elem; e++) begin
       env.read_reg(env.lane_reg(REG_GAPS, e), value);
       dln_report::check_eq(value, expected_gaps[e], $sformatf("%s: GAPS[%0d]", when, e));

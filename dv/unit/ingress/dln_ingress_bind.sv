@@ -8,6 +8,7 @@ bind dln_ingress dln_ingress_chk #(
     .sync_take                 (sync_take),
     .search                    (search),
     .restart                   (restart),
+    .restart_q                 (restart_q),
     .all_marked                (all_marked),
     .live                      (live),
     .state_q                   (state_q),

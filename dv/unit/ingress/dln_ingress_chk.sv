@@ -10,6 +10,7 @@ module dln_ingress_chk
     input logic                       sync_take,
     input logic                       search,
     input logic                       restart,
+    input logic                       restart_q,
     input logic                       all_marked,
     input logic                       live,
     input logic          [       2:0] state_q,
@@ -123,11 +124,24 @@ module dln_ingress_chk
   ));
   a_release_two_cycles :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      search && all_marked && !restart && !sync_take ##1 !sync_take |=> release_q);
+      search && all_marked && !restart && !restart_q && !sync_take ##1 !sync_take |=> release_q);
   a_release_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_q |-> $past(
-      search && all_marked && !restart && !sync_take, 2
+      search && all_marked && !restart && !restart_q && !sync_take, 2
   ));
+
+  // Check the restart flush: the cycle after a counted overrun, still searching, counting nothing
+  a_restart_flush_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart && !sync_take |=> restart_q);
+  a_restart_flush_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_q |-> $past(
+      search && |ingress_wbank_overrun && !sync_take
+  ));
+  a_restart_flush_search :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_q |-> search && !restart);
+  a_restart_flush_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_q |-> ingress_wbank_overrun == '0);
 
   // Check that commits apply only on a running timeline
   a_cal_applied_live :

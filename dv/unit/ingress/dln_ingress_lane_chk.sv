@@ -111,6 +111,13 @@ module dln_ingress_lane_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_req && !lane_align_overrun |-> fifo_wr);
 
+  // Check that a refused write is flushed in its own cycle or the next, and that a flush empties
+  a_overrun_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_align_overrun && !align_lane_flush |=> align_lane_flush);
+  a_flush_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) align_lane_flush |=> fifo_empty);
+
   // Check that a released lane never pops an empty FIFO
   a_released_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) align_lane_emit && read_req |-> !fifo_empty);

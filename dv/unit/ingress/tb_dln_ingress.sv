@@ -225,6 +225,7 @@ module tb_dln_ingress;
 
   // Behavioural model of the unit, stepped at every clock edge
   model_state_e              model_state;
+  bit                        model_restart_q;
   bit                        model_lane_en      [N_ELEM];
   entry_t                    model_fifo         [N_ELEM] [$];
   bit                        model_marked       [N_ELEM];
@@ -292,6 +293,7 @@ module tb_dln_ingress;
 
   task automatic model_reset();
     model_state = MODEL_IDLE;
+    model_restart_q = 1'b0;
     for (int e = 0; e < N_ELEM; e++) begin
       model_lane_en[e] = 1'b0;
       model_fifo[e].delete();
@@ -398,8 +400,10 @@ module tb_dln_ingress;
         end
       end
     end
-    restart = (model_state == MODEL_SEARCH) && (|exp_full);
-    flush = take_sync || restart;
+    // An overrun while searching flushes every lane at the end of the next cycle, which counts
+    // no overrun and cannot start a release. A pulse in the overrun cycle flushes there instead.
+    restart = (model_state == MODEL_SEARCH) && !model_restart_q && (|exp_full);
+    flush = take_sync || model_restart_q;
     all_marked = 1'b1;
     for (int e = 0; e < N_ELEM; e++) begin
       if (model_lane_en[e] && !(model_marked[e] || mark_now[e])) all_marked = 1'b0;
@@ -418,7 +422,7 @@ module tb_dln_ingress;
       bit is_gap = model_popped[e] && model_popped_entry[e][GAP_BIT];
       exp_gap[e] = emit && is_gap;
       exp_underrun[e] = exp_slip_under[e];
-      exp_overrun[e] = exp_full[e] || exp_slip_over[e];
+      exp_overrun[e] = (exp_full[e] && !model_restart_q) || exp_slip_over[e];
       exp_link_drop[e] = exp_gap[e] && !model_dropped[e] &&
           (longint'(model_gap_run[e]) + 1 >= longint'(limit));
       if (!emit || !model_lane_en[e] || mask_in_use[e] || !model_popped[e] || is_gap) begin
@@ -522,7 +526,7 @@ module tb_dln_ingress;
     end else begin
       case (model_state)
         MODEL_HOLD: if (model_slot == N_SLOT - 1) next_state = MODEL_SEARCH;
-        MODEL_SEARCH: if (!restart && all_marked) next_state = MODEL_PRIME;
+        MODEL_SEARCH: if (!restart && !model_restart_q && all_marked) next_state = MODEL_PRIME;
         MODEL_PRIME: next_state = MODEL_RUN;
         default: ;
       endcase
@@ -547,6 +551,7 @@ module tb_dln_ingress;
       end
     end
     model_state = next_state;
+    model_restart_q = restart && !take_sync;
 
     // Switch the calibration bank and the mask
     model_cal_applied = cal_hit;
@@ -569,6 +574,9 @@ module tb_dln_ingress;
   int                  count_mask_applied;
   int                  count_overrun_aligning;
   int                  count_tready_low;
+  bit                  record_on;
+  longint              overrun_cycles         [N_ELEM] [$];
+  longint              refused_cycles         [N_ELEM] [$];
   longint              last_release_cycle;
   longint              release_seen_cycle;
   longint              last_cal_applied_now;
@@ -651,6 +659,8 @@ module tb_dln_ingress;
         count_underrun[e] += int'(underrun[e]);
         count_missed[e] += int'(missed_mark[e]);
         count_sync_on_mark[e] += int'(sync && tvalid[e] && tuser[e]);
+        if (record_on && overrun[e]) overrun_cycles[e].push_back(cycle);
+        if (record_on && init_done && tvalid[e] && !tready[e]) refused_cycles[e].push_back(cycle);
       end
       // The register file raises LANE_ERR from these two sources
       if (|underrun || (|overrun && !aligning)) count_lane_err++;
@@ -893,6 +903,208 @@ module tb_dln_ingress;
     ident_on = 1'b0;
     check(ident_checked > 150 && ident_nonzero[4] > 150, "lanes not aligned after the restart");
     marker_period = 0;
+  endtask
+
+  // Restart events that the alignment rules give for one marked beat per lane. An enabled lane
+  // that takes its marked beat in cycle a while searching is full from cycle a + 32. The first
+  // cycle with a full lane counts an overrun on every lane that filled then, and the lanes flush
+  // at the end of the next cycle, or of the overrun cycle when a pulse falls in it. A full lane
+  // refuses beats until the flush, and the lanes search again from the cycle after it. A pulse
+  // discards the beats of its own cycle.
+  longint expect_overrun_cycles  [N_ELEM][$];
+  longint expect_refused_cycles  [N_ELEM][$];
+  longint expect_restart_release;
+
+  function automatic void expect_restarts(input longint mark_cycle[N_ELEM],
+                                          input logic [N_ELEM-1:0] lanes, input longint start,
+                                          input longint pulse, input longint horizon);
+    longint from = start;
+    for (int e = 0; e < N_ELEM; e++) begin
+      expect_overrun_cycles[e].delete();
+      expect_refused_cycles[e].delete();
+    end
+    expect_restart_release = -1;
+    for (int round = 0; round < N_ELEM; round++) begin
+      longint first = -1;
+      longint last = -1;
+      bit     every = 1'b1;
+      longint over;
+      longint flush_at;
+
+      // Find the marked beats taken in this search
+      for (int e = 0; e < N_ELEM; e++) begin
+        if (!lanes[e]) continue;
+        if (mark_cycle[e] < from || mark_cycle[e] == pulse) begin
+          every = 1'b0;
+          continue;
+        end
+        if (first < 0 || mark_cycle[e] < first) first = mark_cycle[e];
+        if (mark_cycle[e] > last) last = mark_cycle[e];
+      end
+      if (first < 0) return;
+      over = first + FIFO_DEPTH;
+
+      // Start again after a pulse that comes before the overrun
+      if (pulse >= from && pulse < over) begin
+        from = pulse + 1;
+        continue;
+      end
+
+      // Release if every enabled lane took its marked beat before the overrun
+      if (every && last < over) begin
+        expect_restart_release = last + 2;
+        return;
+      end
+      if (over > horizon) return;
+
+      // Count the overrun, refuse beats on full lanes up to the flush, then search again
+      flush_at = (pulse == over) ? over : over + 1;
+      for (int e = 0; e < N_ELEM; e++) begin
+        if (!lanes[e] || mark_cycle[e] < from || mark_cycle[e] == pulse) continue;
+        if (mark_cycle[e] == first) expect_overrun_cycles[e].push_back(over);
+        for (longint c = mark_cycle[e] + FIFO_DEPTH; c <= flush_at; c++) begin
+          expect_refused_cycles[e].push_back(c);
+        end
+      end
+      from = flush_at + 1;
+    end
+  endfunction
+
+  function automatic string cycle_list(input longint cycles[$], input longint origin);
+    string text = "";
+    foreach (cycles[i])
+    text = {text, $sformatf(" t%0s%0d", (cycles[i] < origin) ? "" : "+", cycles[i] - origin)};
+    return (text == "") ? " none" : text;
+  endfunction
+
+  function automatic bit same_cycles(input longint seen[$], input longint expected[$]);
+    if (seen.size() != expected.size()) return 1'b0;
+    foreach (seen[i]) if (seen[i] != expected[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Overrun before release with marked beats around the restart flush: lane 0 fills first,
+  // lane 9 fills one cycle later, and lanes 12, 4 and 7 take their marked beats in the overrun
+  // cycle and in the two cycles after it. Mode 0 has no pulse, mode 1 a pulse in the overrun
+  // cycle and mode 2 one in the cycle after it. Mode 3 disables lane 7, so that every enabled
+  // lane is marked in the cycle after the overrun.
+  task automatic scenario_restart_flush(input int mode);
+    int                  skew              [N_ELEM];
+    longint              mark_cycle        [N_ELEM];
+    longint              mark;
+    longint              start;
+    longint              overrun_at;
+    longint              pulse;
+    longint              horizon;
+    longint              expect_release;
+    int                  expect_align_fail;
+    bit                  seen;
+    logic   [N_ELEM-1:0] lanes;
+    start_scenario($sformatf("restart flush, mode %0d", mode));
+    gap_windows.delete();
+    gap_permille = 0;
+    foreach (gap_made[e]) gap_made[e].delete();
+    data_random = 1'b0;
+    mark_period_reg = '0;
+    marker_period = 256;
+    lanes = '1;
+    if (mode == 3) lanes[7] = 1'b0;
+    lane_en   = lanes;
+    sync_time = 64'h0000_0000_0077_0000 + 64'(mode) * 64'h100;
+
+    // Place the next marked beat 100 cycles ahead on lane 0, then arm alignment
+    for (int e = 0; e < N_ELEM; e++) skew[e] = 8;
+    skew[0] = 0;
+    skew[9] = 1;
+    skew[12] = 32;
+    skew[4] = 33;
+    skew[7] = 34;
+    mark = 256 * (64 + 4 * mode);
+    for (int e = 0; e < N_ELEM; e++) source_offset[e] = cycle + 100 - mark + skew[e];
+    pulse_sync();
+    start = cycle + 1;
+    clear_counters();
+    for (int e = 0; e < N_ELEM; e++) begin
+      overrun_cycles[e].delete();
+      refused_cycles[e].delete();
+      mark_cycle[e] = mark + source_offset[e];
+    end
+    record_on = 1'b1;
+
+    // Pulse in the overrun cycle or the one after it
+    overrun_at = mark_cycle[0] + FIFO_DEPTH;
+    pulse = -1;
+    if (mode == 1) pulse = overrun_at;
+    if (mode == 2) pulse = overrun_at + 1;
+    if (pulse >= 0) begin
+      while (cycle < pulse - 1) step(1);
+      pulse_sync();
+    end
+    horizon = overrun_at + 60;
+    while (cycle < horizon) step(1);
+    record_on = 1'b0;
+
+    // Compare the overruns and refused beats with the rules
+    expect_restarts(mark_cycle, lanes, start, pulse, horizon);
+    expect_align_fail = 0;
+    for (int e = 0; e < N_ELEM; e++) begin
+      expect_align_fail += expect_overrun_cycles[e].size();
+      check(same_cycles(overrun_cycles[e], expect_overrun_cycles[e]), $sformatf(
+            "lane %0d overruns at%s, expected at%s",
+            e,
+            cycle_list(
+                overrun_cycles[e], overrun_at
+            ),
+            cycle_list(
+                expect_overrun_cycles[e], overrun_at
+            )
+            ));
+      check(same_cycles(refused_cycles[e], expect_refused_cycles[e]), $sformatf(
+            "lane %0d refuses beats at%s, expected at%s",
+            e,
+            cycle_list(
+                refused_cycles[e], overrun_at
+            ),
+            cycle_list(
+                expect_refused_cycles[e], overrun_at
+            )
+            ));
+    end
+    $display("[%0d] restart flush mode %0d: overruns at%s and%s, lane 0 refuses at%s", cycle, mode,
+             cycle_list(overrun_cycles[0], overrun_at), cycle_list(overrun_cycles[(mode==1)?4 : 7],
+                                                                   overrun_at), cycle_list(
+             refused_cycles[0], overrun_at));
+    check(expect_restart_release < 0 && count_release == 0, "release from the failed alignment");
+    check(
+        count_overrun_aligning == expect_align_fail && expect_align_fail >= 1, $sformatf(
+        "%0d overrun cycles while aligning, expected %0d", count_overrun_aligning, expect_align_fail
+        ));
+    check(count_lane_err == 0, "alignment failure raised LANE_ERR");
+    check(aligning && !time_base.running, "alignment not restarted");
+
+    // Bring every lane within 20 samples of lane 0 and align on the next marked beat
+    for (int e = 1; e < N_ELEM; e++) source_offset[e] = source_offset[0] + (e * 7) % 21;
+    expect_release = 0;
+    for (int e = 0; e < N_ELEM; e++) begin
+      if (lanes[e] && mark + 256 + source_offset[e] + 2 > expect_release) begin
+        expect_release = mark + 256 + source_offset[e] + 2;
+      end
+    end
+    wait_release(400, seen);
+    check(seen && release_seen_cycle == expect_release, $sformatf(
+          "release in cycle %0d, expected %0d", release_seen_cycle, expect_release));
+    ident_gen = int'(time_base.gen);
+    ident_tau_mark = mark + 256;
+    ident_sync_time = longint'({sync_time[TIME_W-1:SLOT_W], 4'h0});
+    ident_lanes = lanes;
+    ident_checked = 0;
+    ident_on = 1'b1;
+    step(100);
+    ident_on = 1'b0;
+    check(ident_checked > 80, "lanes not aligned after the restart flush");
+    check(count_overrun.sum() == expect_align_fail, "overrun after the restart");
+    marker_period = 0;
+    lane_en = '1;
   endtask
 
   task automatic scenario_skew_limit();
@@ -1760,9 +1972,10 @@ module tb_dln_ingress;
     while (cycle < pulse_cycle - 1) step(1);
     pulse_sync();
     wait_release(200, seen);
-    // The source holds the beat that meets the full FIFO, which delays lane 4 by one more beat
+    // The source holds its beat while the FIFO is full, in the overrun cycle and the flush cycle
+    // after it, which delays lane 4 by two more beats
     expect_release = mark + 64 + source_offset[4] + 2;
-    check(source_offset[4] == source_offset[0] + 21, "late lane not held off once");
+    check(source_offset[4] == source_offset[0] + 22, "late lane not held off twice");
     check(seen && release_seen_cycle == expect_release, $sformatf(
           "release in cycle %0d, expected %0d", release_seen_cycle, expect_release));
     check(count_overrun[4] == 1 && count_overrun.sum() == 1 && count_overrun_aligning == 1,
@@ -1910,6 +2123,7 @@ module tb_dln_ingress;
     data_random = 1'b0;
     ident_on = 1'b0;
     ident_skip = '0;
+    record_on = 1'b0;
     ready_seen = '0;
     mark_period_reg = '0;
     pending_release_cycle = -1;
@@ -1927,6 +2141,7 @@ module tb_dln_ingress;
     scenario_skew(12, 17, 24);
     scenario_skew_limit();
     scenario_overrun_restart();
+    for (int mode = 0; mode < 4; mode++) scenario_restart_flush(mode);
     scenario_skew(24, 30, 24);
     scenario_gaps_and_drops();
     scenario_long_gap_run();
