@@ -133,7 +133,11 @@ Top-level tests
        marks only, ``LANE_MARK_PERIOD`` values 64, 90 and 33
    * - ``dp_resync``
      - both
-     - Re-sync while running, old blocks delivered or counted, ``DISC`` on the new timeline
+     - Re-sync while running, old blocks delivered or counted, ``DISC`` on the new timeline.
+       A realignment in which one lane's marked beat comes 40 samples after the others', so
+       that the other lanes fill their FIFOs and then the late lane fills alone: both
+       restarts, ``OVERRUNS`` and the refused beats of every lane, ``ALIGN_FAIL`` without
+       ``LANE_ERR``, and the release on the next common mark, all against the model
    * - ``dp_calmask``
      - both
      - Calibration and mask commits on the exact sample
@@ -149,8 +153,9 @@ Top-level tests
      - both
      - A sync pulse between two lanes' copies of one marked beat and a marked beat lost on
        one lane at a re-sync: ``OVERRUNS`` on the lane that fills its FIFO alone,
-       ``ALIGN_FAIL`` after its 32nd entry, release on the next marks, ``STATUS`` and
-       ``TIME`` while aligning. Two lanes disabled at a re-sync, one of them silent: release
+       ``ALIGN_FAIL`` after its 32nd entry and after the model's restart, release on the next
+       marks, the beats that the full FIFO refused, ``STATUS`` and ``TIME`` while aligning,
+       with the restarts and the release decided by the model's alignment search. Two lanes disabled at a re-sync, one of them silent: release
        without them, zeros on their beams, nothing counted, ``LANE_EN`` written after the
        pulse ignored. One latency over the four timelines and every block against the model
    * - ``dp_soak``
@@ -206,6 +211,16 @@ Top-level tests
    * - ``ctl_cancel``
      - both
      - Cancels of part of a multi-target commit, before and after ``T``
+   * - ``ctl_cancel_sync``
+     - both
+     - A ``CANCEL`` that completes in the cycle of a sync pulse, three times, with entries of
+       user beams, the auxiliary set, the calibration bank and the mask at ``t_P - 32``,
+       ``t_P - 16`` and ``t_P`` (kept) and after ``t_P`` (cancelled by the pulse), some of
+       them at times the new timeline passes. The cancel names a kept target
+       (``CANCEL_LATE``), only cancelled entries (``CANCEL_OK``) or nothing pending
+       (``CANCEL_NONE``), and the release comes between the kept entries' switches or after
+       them. ``COMMIT_STATUS``, ``PSLVERR``, ``PENDING``, the epochs on their switch cycles,
+       ``IRQ_STATUS``, ``irq_o`` and every block against the model
    * - ``ctl_resync``
      - both
      - Commits across a re-sync, an entry already at ``T`` applied whole

@@ -45,6 +45,7 @@
 `include "ctl_axi_open.svh"
 `include "ctl_axi_cross.svh"
 `include "ctl_cancel.svh"
+`include "ctl_cancel_sync.svh"
 `include "ctl_resync.svh"
 `include "ctl_resync_fast.svh"
 `include "ctl_race.svh"
