@@ -6,7 +6,6 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import dln_adp as adp  # noqa: E402
-import dln_fbank as fbank  # noqa: E402
 
 WINDOW = 8192
 
@@ -70,25 +69,11 @@ def judge_beam(run, beam, start, weights, label):
 
 
 def main(folder, cfg, label="adp_strong_user"):
-    print(f"{label}: reading the {cfg} run in {folder}")
-    run = adp.Run(folder)
-    meta = run.meta
-    weights = run.weights(0)
-    failures = 0 if fbank.self_test() else 1
-    _, part_last = run.part_range()
-
-    for beam in range(run.n_user):
-        # Pick a window from the measurement time on that no post of this beam touches
-        start = adp.clean_windows(run, beam, meta["measure_time"], WINDOW, part_last - adp.HISTORY)
-        if start is None:
-            print(f"{label}: beam {beam} has no clean window after {meta['measure_time']}")
-            failures += 1
-            continue
+    def judge(run, beam, start, weights):
         print(f"{label}: beam {beam} window {start} to {start + WINDOW}")
-        failures += judge_beam(run, beam, start, weights, label)
+        return judge_beam(run, beam, start, weights, label)
 
-    print(f"{label}: " + ("FAILED" if failures else "passed"))
-    return failures == 0
+    return adp.check_measure_windows(folder, cfg, label, WINDOW, judge)
 
 
 if __name__ == "__main__":

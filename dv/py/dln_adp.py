@@ -276,6 +276,32 @@ def clean_windows(run, beam, start, length, limit, margin_after=1024, margin_bef
     return None
 
 
+def check_measure_windows(folder, cfg, label, length, judge):
+    """Judge every beam of a run over its first clean window from the measurement time
+
+    judge(run, beam, start, weights) returns the beam's failures, with weights the tables
+    of the first load. Returns True if nothing failed.
+    """
+    print(f"{label}: reading the {cfg} run in {folder}")
+    run = Run(folder)
+    measure_time = run.meta["measure_time"]
+    weights = run.weights(0)
+    failures = 0 if fbank.self_test() else 1
+    _, part_last = run.part_range()
+
+    for beam in range(run.n_user):
+        # Pick a window from the measurement time on that no post of this beam touches
+        start = clean_windows(run, beam, measure_time, length, part_last - HISTORY)
+        if start is None:
+            print(f"{label}: beam {beam} has no clean window after {measure_time}")
+            failures += 1
+            continue
+        failures += judge(run, beam, start, weights)
+
+    print(f"{label}: " + ("FAILED" if failures else "passed"))
+    return failures == 0
+
+
 def compare_main(run, beam, w0, w1, user_w, segment=16384):
     """Error of the delivered output against the main beam alone (no canceller), per block
 
