@@ -615,25 +615,87 @@ samples, truncated, in units of the square of a sample LSB. The mean cannot exce
 values.
 
 A measurement is reported only if every one of its frames is a valid frame and all of
-them belong to one generation. At a report ``POWER_MAIN`` and ``POWER_CANC`` of every
-user beam and ``POWER_TAG`` are written in the same cycle, at most 256 cycles after
-``TIME`` passes the last sample time of the measurement. ``POWER_TAG`` holds bits 31:0 of
-the tag of the measurement's first frame. The registers keep their values until the next
-report, and reading them clears nothing. To read a consistent set, read ``POWER_TAG``
-before and after the power registers and repeat if it changed. Reports can come every
-``16 x 2^n`` cycles, so this works only with ``n`` large enough that your
-``2 x N_USER + 2`` reads take fewer cycles than that. ``POWER_TAG`` holds 32 bits of the
-tag, so a re-sync to an earlier ``SYNC_TIME`` can give a report the tag of an earlier one,
-and the second read of ``POWER_TAG`` then cannot show the change.
+them belong to one generation. A report writes ``POWER_MAIN`` and ``POWER_CANC`` of every
+user beam and ``POWER_TAG`` in one cycle, and ``POWER_TAG`` holds bits 31:0 of the tag of
+the measurement's first frame. The registers keep their values until the next report, and
+reading them clears nothing.
 
 * A measurement that contains a fill frame or an invalid frame is discarded, and the
   registers keep the last report. A re-sync therefore discards every measurement that
   would include one of its fill frames, and the first report of the new timeline is the
   first whole measurement whose first tag is a multiple of ``16 x 2^n`` on that
   timeline.
-* A write to ``POWER_FRAMES``, even of the value it holds, discards every measurement
-  that has not been reported. The next report has the new length.
 * After reset the registers read 0 until the first report.
+
+Report timing
+~~~~~~~~~~~~~
+
+The meter sees a frame ``D_START`` cycles after its first sample is popped, and a report
+shows in the registers ``D_REPORT`` cycles after the cycle in which the last sample of its
+measurement is popped. While the timeline runs, that is the cycle in which ``TIME`` reads
+``t + D_REPORT``, with ``t`` the time of that sample (the tag of the last frame plus 15).
+A read of ``POWER_MAIN``, ``POWER_CANC`` or ``POWER_TAG`` that completes in that cycle or
+later returns the new report, and one that completes in the cycle before returns the
+previous report. Both figures depend on the build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``D_START`` (cycles)
+     - ``D_REPORT`` (cycles)
+   * - large
+     - 53
+     - 71
+   * - small
+     - 51
+     - 68
+
+Two reports are at least ``16 x 2^n`` cycles apart, with ``n`` the length of the later
+one, and within one timeline every report has a larger tag than the one before. To read a
+consistent set, read ``POWER_TAG`` before and after the power registers and repeat if it
+changed. When both reads of ``POWER_TAG`` return the same value, every read between them
+returned the same report. The loop ends only if your ``2 x N_USER + 2`` reads take fewer
+than ``16 x 2^n`` cycles. ``POWER_TAG`` holds 32 bits of the tag, so a re-sync to an
+earlier ``SYNC_TIME`` can give a report the tag of an earlier one, and the second read of
+``POWER_TAG`` then cannot show the change.
+
+Length changes
+~~~~~~~~~~~~~~
+
+A write to ``POWER_FRAMES``, even of the value it holds, restarts the meter. Let ``W`` be
+the cycle in which the write completes and ``T`` the value that ``TIME`` reads in that
+cycle. The write reaches the meter at once while the frames reach it ``D_START`` cycles
+late, so the new length also applies to frames popped shortly before the write. Every
+measurement falls into exactly one of these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - In sample times
+     - Outcome
+   * - Its report shows in cycle ``W + 1`` or earlier
+     - Last sample time at most ``T + 1 - D_REPORT``
+     - Reported with the length it started with
+   * - Its first sample is popped in cycle ``W - D_START`` or later
+     - First tag at least ``T - D_START``
+     - Measured with the new length, and reported under the rules above
+   * - Any other
+     - Between the two
+     - Discarded
+
+The second column holds while no release falls between the sample and the write. A
+measurement in progress at the write is therefore discarded unless its first sample was
+popped in cycle ``W - D_START`` or later, and so is one that has ended but whose report
+would show in cycle ``W + 2`` or later. The first measurement with the new length starts
+at the first frame whose tag is at least ``T - D_START`` and a multiple of ``16 x 2^n``,
+with ``n`` the new length, and is reported if its ``2^n`` frames are valid frames of one
+generation. Its window is aligned to the tags, never to the write. A report that shows in
+cycle ``W + 1`` has its registers written in the cycle of the write and is kept, so the
+access that follows the write can read it. ``POWER_FRAMES`` reads the new value from cycle
+``W + 1``. When writes come close together, each one applies these rules with its own
+``W`` and ``T``, and a measurement is reported only if no write discards it.
 
 Accuracy
 --------
@@ -1132,7 +1194,7 @@ Counters are 32-bit, saturate at all ones and clear on read.
      - RW
      - 10
      - 3:0 ``n``, the log2 of the number of frames in one power measurement (see Power
-       meter). A write discards the measurements not yet reported
+       meter). A write restarts the measurements (see Length changes)
    * - 0x0AC
      - ``POWER_TAG``
      - RO

@@ -176,9 +176,14 @@ Top-level tests
      - Every reported ``POWER_MAIN`` and ``POWER_CANC`` equal to the truncated mean of
        ``re^2 + im^2`` over the tapped canceller input and output words of its frames, which
        must all be tapped whole in one generation, for 1024- and 64-frame measurements. The
-       beamformer powers against the float chain, report time, a length change and a re-sync
+       beamformer powers against the float chain, the cycle each report shows, a re-sync
        in mid-measurement, and the canceller output of an adapting beam against the
-       least-squares residual
+       least-squares residual. Ten ``POWER_FRAMES`` writes on each side of every boundary
+       of the length-change rule (a report shown in the write's cycle, the next cycle or
+       the one after, a window starting at or just before ``T - D_START``, two writes 11
+       cycles apart), every read checked against the rule by the test and again by its
+       Python check, and each power register read in the cycle a report shows and the
+       cycle before
    * - ``ctl_axi_read``
      - both
      - Reads answered with SLVERR beats

@@ -13,6 +13,8 @@ RELATIVE_LIMIT = 5e-4
 ABSOLUTE_LIMIT = 2.0
 CANC_BELOW_DB = 0.1
 CANC_ABOVE_DB = 0.5
+REG_POWER_FRAMES = 0x0A8
+REG_POWER_TAG = 0x0AC
 
 
 def complex_words(values):
@@ -37,6 +39,76 @@ def read_reports(path):
         reports.append({"tag": tag, "n": n, "enabled": enabled, "converged": converged, "count": count,
                         "main": values[0::2], "canc": values[1::2]})
     return meta, reports
+
+
+def rule_reports(start, writes, d_start, d_report, horizon):
+    """Reports after POWER_FRAMES writes, each window classified against every later write"""
+    def length(n):
+        return 16 << n
+
+    segments = [start] + [(t - d_start, n) for t, n in writes]
+    reports = []
+    for k, (first, n) in enumerate(segments):
+        later = writes[k:]
+        tag = -(-first // length(n)) * length(n)
+        while tag + length(n) - 1 + d_report <= horizon:
+            last = tag + length(n) - 1
+            # A window at or after a later write's T - D_START is measured with that length
+            if any(tag >= t - d_start for t, _ in later):
+                break
+            if all(last <= t + 1 - d_report for t, _ in later):
+                reports.append((tag, n, last + d_report))
+            tag += length(n)
+    return reports
+
+
+def check_rule(path):
+    """POWER_TAG and POWER_FRAMES reads around length changes against the rule"""
+    start, writes, reads, meta = None, [], [], None
+    for line in path.read_text().split("\n"):
+        fields = line.split()
+        if not fields:
+            continue
+        values = list(map(int, fields[1:]))
+        if fields[0] == "meta":
+            meta = values
+        elif fields[0] == "start":
+            start = tuple(values)
+        elif fields[0] == "write":
+            writes.append(tuple(values))
+        elif fields[0] == "read":
+            reads.append(tuple(values))
+    d_start, d_report = meta
+    horizon = max(t for t, addr, _ in reads if addr == REG_POWER_TAG)
+    reports = rule_reports(start, writes, d_start, d_report, horizon)
+    print(f"check_ctl_power: length-change rule, {len(writes)} writes, {len(reports)} reports, "
+          f"{len(reads)} reads")
+
+    # Every read against the last report shown and the last length written before it
+    failures, checked, seen = 0, 0, []
+    for read_time, addr, value in reads:
+        if addr == REG_POWER_TAG:
+            shown = [r for r in reports if r[2] <= read_time][-1]
+            expected = shown[0] & 0xFFFFFFFF
+            if not seen or seen[-1] != value:
+                seen.append(value)
+        elif addr == REG_POWER_FRAMES:
+            expected = ([start[1]] + [n for t, n in writes if t < read_time])[-1]
+        else:
+            continue
+        checked += 1
+        if value != expected:
+            failures += 1
+            if failures <= 10:
+                print(f"check_ctl_power: read of 0x{addr:03X} at TIME {read_time} returned {value}, "
+                      f"the rule expects {expected}")
+    expected_tags = [tag & 0xFFFFFFFF for tag, _, _ in reports]
+    if seen != expected_tags:
+        print(f"check_ctl_power: POWER_TAG showed {seen}, the rule expects {expected_tags}")
+        failures += 1
+    print(f"MEASURE power_rule_checked_reads {checked}")
+    print(f"MEASURE power_rule_failures {failures}")
+    return failures
 
 
 def main(run_dir, cfg):
@@ -104,6 +176,7 @@ def main(run_dir, cfg):
         print(f"check_ctl_power: {windows.size - offset} window words left over")
         failures += 1
     print(f"MEASURE power_main_worst_relative_error {worst:.2e}")
+    failures += check_rule(run / "power_rule.txt")
     print(f"check_ctl_power: {len(reports)} reports, " + ("FAILED" if failures else "passed"))
     return failures == 0
 
