@@ -141,7 +141,8 @@ release, weight tables in register-file macros, a solver restart on mask and cal
 commits, and adaptation settings that take effect at a beam's restart. The cases LC-1 to
 LC-5 come from that review, LC-6 from reading the RTL, which led to the fourth change,
 and LC-7 from a later top-level test of the stated modem stall. The cases marked F were
-found by reading the first complete RTL and its results, and led to those changes.
+found by reading the first complete RTL and its results, and F-1 to F-4 led to those
+changes. F-5 and F-6 came from the layout of the small build's blocks.
 
 .. list-table::
    :header-rows: 1
@@ -254,6 +255,24 @@ found by reading the first complete RTL and its results, and led to those change
      - A problem's later passes act only after its own pass 0 since reset.
      - ``unit-qrd`` (reset released at ten phases of the round), the solver checker in
        every top-level test
+   * - F-5
+     - During the alignment search an overrun on one lane flushed every lane in the same
+       cycle. The path ran from one lane's FIFO through an OR of all lanes into every other
+       lane, and missed setup by 537 ps when the ingress was placed around its lane
+       blocks.
+     - medium
+     - The flush is registered, so the lanes empty in the cycle after the overrun. That
+       cycle counts no overrun and cannot release, and the specification gives its
+       outcome.
+     - ``unit-ingress`` (restart flush with a pulse in either cycle and a lane disabled),
+       ``dp_align``, ``dp_resync``, ``make pnr`` (ingress_reduced)
+   * - F-6
+     - The small build's canceller weight RAMs are exactly 4,096 bits, the size up to which
+       the RAM wrapper kept an array as flops, so the canceller came to 99,916 cells and
+       could not be laid out.
+     - medium
+     - Arrays of 4,096 bits or more go to macros.
+     - ``make ram-check``, ``make synth`` (canceller), ``make gates``, ``make pnr`` (canc)
 
 Release review
 --------------
