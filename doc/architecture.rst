@@ -187,9 +187,13 @@ commit and a commit is refused for a target with an open burst, the two never me
 word. After reset the clearing sweep writes zero to one address of every table RAM per
 cycle, both banks in 32 cycles.
 
-Every table RAM is larger than the 4,096 bits up to which the RAM wrapper keeps an array in
-flops, so in synthesis it is tiled from the platform's 1R1W register-file macros (23 macros
-of 32 x 46 bits per RAM in the large build, 6 in the small build). A 128-bit loader beat
+The RAM wrapper places an array of 4,096 bits or more in macros and keeps a smaller one in
+flops. Every table RAM (32 x 1,024 bits in the large build, 32 x 256 in the small build) is
+therefore tiled in synthesis from the platform's 1R1W register-file macros, 23 macros of
+32 x 46 bits per RAM in the large build and 6 in the small build (``make synth``). The
+canceller's weight RAMs are tiled from the same macros, 6 per RAM in the large build and 3
+in the small build, whose RAMs of 32 x 128 bits hold exactly 4,096 bits (12 macros in the
+small build's canceller, ``make synth SYNTH_UNITS=canc_small``). A 128-bit loader beat
 covers four elements of a word and is written through the per-bit write mask, which leaves
 the other elements of the word as they were. Beats are never paired into whole words,
 because a burst can be a single beat or start and end in the middle of a word, and the read

@@ -975,7 +975,7 @@ Gate-level runs
 
 ``make gates`` simulates the small build's synthesized netlist (``make synth
 SYNTH_UNITS=top_small_units``), in which every unit of ``dln_top`` has a netlist of its own
-and only the top level's glue is mapped flat. The whole netlist (1,975,048 cells) fits
+and only the top level's glue is mapped flat. The whole netlist (1,888,447 cells) fits
 neither simulator in the 6 GB that each tool may use (``GATES_MEM_GB``), so it is run in
 groups of units. In each run the glue and the group's units are at gate level and every
 other unit is simulated from its RTL. A group names units (``canc_small``), a unit without
@@ -1026,12 +1026,12 @@ Yosys has flattened the cells' Liberty functions into each netlist.
      - 177 s, 1.0 GB
      - 0.3 s, 10 MB
    * - ``canc_small``
-     - 174,153
+     - 87,552
      - dp_smoke, Verilator
      - passed
-     - 203 s, 2.3 GB
-     - 793 s, 1.8 GB
-     - 1 s, 18 MB
+     - 124 s, 1.5 GB
+     - 577 s, 2.2 GB
+     - 0.9 s
    * - ``qrd_small-qrd_icell``
      - 117,022
      - dp_smoke, Verilator
@@ -1089,12 +1089,12 @@ Yosys has flattened the cells' Liberty functions into each netlist.
      - -
      - 89 s, 2.2 GB
    * - ``canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small``
-     - 314,913
+     - 228,312
      - reset from X, Icarus
      - passed, 3933 checks, 0 errors
-     - 201 s, 3.9 GB
+     - 157 s, 3.1 GB
      - -
-     - 90 s, 1.4 GB
+     - 82 s, 1.1 GB
    * - ``sfb_small``
      - 117,847
      - dp_smoke, Verilator

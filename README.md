@@ -14,7 +14,7 @@ released, because its layout sign-off (`make pnr`) does not pass yet:
 | Sign-off step | Status |
 | --- | --- |
 | `make check` (CI) | passes |
-| `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | met on the present RTL in three runs: every unit at positive slack (worst 45 ps) and the whole small build timed whole at 45 ps. The one target that fails is the timing of the gate-level netlist as a whole (`top_small_units`), which runs out of memory and is not a sign-off figure (see Measured results) |
+| `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | incomplete on the present RTL: every unit meets timing (worst 45 ps), but the whole small build has not been timed whole since the small canceller's weight RAMs moved to macros, because its timing ran out of memory with OpenROAD capped at 7 GB. With those RAMs in flops it met at 45 ps. The timing of the gate-level netlist as a whole (`top_small_units`) also runs out of memory and is not a sign-off figure (see Measured results) |
 | `make pnr`, every block of the small build routed and timed at both corners | fails: 17 blocks met every check, the weight bank missed after two attempts, and the others were not run to the end, or wait on sub-blocks that were not (see Layout and Known issues) |
 | `make gates`, the small build's netlist at gate level | every cell of the present netlist passed both runs (see Measured results) |
 
@@ -139,7 +139,7 @@ as `MEASURE` lines, and the coverage figures come from the report at the end of
 | Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.002 and +0.003 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
 | Back-substitution reciprocal, worst relative error against 1/r | 2^-13 (1.22e-4) or less | 7.05e-5 (mean -2.04e-5) | 6.35e-5 (mean -2.04e-5) | `make unit-qrd_bsub` |
 | Back-substitution solutions past the formats not saturated as specified | none | none of 2,401 weight parts | none of 1,205 | `make unit-qrd_bsub` |
-| Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +45 ps (worst unit, synthesis channel) | +45 ps (whole block, timed whole) | `make synth` |
+| Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +45 ps (worst unit, synthesis channel) | +45 ps (worst unit, synthesis channel), whole block not yet timed | `make synth` |
 | Formal proofs of the deskew FIFO, skid buffer, commit controller, AXI loader, issue schedule and restart settings | every property proved | 5 proofs, all unbounded, and their 5 cover tasks reached | the same proofs, at their own small sizes | `make formal` |
 | One-line RTL mutants caught | each killed, proved equivalent, or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived, none survive | the same table, whose tests are unit tests | `make mutants` |
 
@@ -190,14 +190,19 @@ tried first and stopped after 33 minutes, because Yosys already held 8.6 GB in c
 optimization, before technology mapping multiplies the netlist, and the machine has 23 GB
 for several runs.
 
-The whole block was synthesized and timed on the present RTL with Yosys and OpenROAD capped
-at 11 GB (`make synth SYNTH_UNITS=top_small_hier SYNTH_MEM_GB=11`, 35 minutes beside two
-layout runs). Timing needed more than 8 GB. Its worst path is the inverse FFT twiddle
-product of the synthesis channel, as in the unit.
+With the small canceller's weight RAMs in flops, the whole block was synthesized and timed
+with Yosys and OpenROAD capped at 11 GB (`make synth SYNTH_UNITS=top_small_hier
+SYNTH_MEM_GB=11`, 35 minutes beside two layout runs). It met at 45 ps, with its worst path
+in the inverse FFT twiddle product of the synthesis channel, as in the unit. On the present
+RTL, with those RAMs in macros, it was synthesized with both tools capped at 7 GB (`make
+synth SYNTH_UNITS="canc canc_small top_small_hier top_small_units" SYNTH_MEM_GB=7`), which
+gave the counts below, but OpenROAD ran out of memory while it repaired the high-fanout
+nets, so the block has not been timed whole on the present RTL. Timing needs more than
+7 GB. The parts gave the same counts and slacks as before.
 
 | Small build | Instances | Cells | Macros | Worst setup slack |
 | --- | --- | --- | --- | --- |
-| whole block, timed whole | 1 | 1,955,565 | 237 | 45 ps |
+| whole block, timed whole | 1 | 1,886,361 | 249 | not timed, out of memory at 7 GB |
 | analysis branch (afb_branch) | 8 | 38,603 | 0 | 218 ps |
 | analysis FFT (afb_fft) | 8 | 20,928 | 0 | 175 ps |
 | comb control, timed with its 12 beam sums (comb_small) | 1 | 9,611 | 0 | 532 ps |
@@ -208,10 +213,11 @@ product of the synthesis channel, as in the unit.
 For the gate-level runs the small build is synthesized a second time with every unit of
 `dln_top` in a netlist of its own (`make synth SYNTH_UNITS=top_small_units`), so that only
 the top level's glue is mapped flat. Each unit is synthesized with the parameters that the
-small build gives it, and its repeated parts are mapped once each as above. With Yosys and
-OpenROAD capped at 6 GB (`SYNTH_MEM_GB=6`), every unit was synthesized and timed, but the
-timing of the whole netlist ran out of memory, so the block is timed whole only as
-`top_small_hier` above. The netlist holds 1,975,048 cells in all.
+small build gives it, and its repeated parts are mapped once each as above. In the run
+above, with Yosys and OpenROAD capped at 7 GB, every unit was synthesized and timed, but the
+timing of the whole netlist ran out of memory, as it did at 6 GB, so the block is timed
+whole only as `top_small_hier`. Every unit but the canceller gave the same counts and
+slacks as before. The netlist holds 1,888,447 cells in all.
 
 | Unit (netlist) | Instances | Cells each | Macros each | Worst setup slack |
 | --- | --- | --- | --- | --- |
@@ -226,7 +232,7 @@ timing of the whole netlist ran out of memory, so the block is timed whole only 
 | snapshot unit (snap_small) | 1 | 7,078 | 16 | 845 ps |
 | solver control, boundary cell and back-substitution (qrd_small) | 1 | 117,010 | 20 | 465 ps |
 | solver internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
-| canceller (canc_small) | 1 | 174,141 | 0 | 525 ps |
+| canceller (canc_small) | 1 | 87,540 | 12 | 496 ps |
 | synthesis bank control (sfb_small) | 1 | 1,323 | 0 | 45 ps |
 | synthesis channel (sfb_chan) | 2 | 58,256 | 16 | 45 ps |
 | power meter (power_small) | 1 | 24,632 | 0 | 630 ps |
@@ -252,8 +258,13 @@ Every group passed on the netlist of the present RTL: eight `dp_smoke` groups in
 Verilator and five reset groups in Icarus (3,933 checks and no error each), from one
 `make gates JOBS=2` and a later `make gates GATES_GROUPS=sfb_small
 GATES_RESET_GROUPS=afb_small-afb_branch-afb_fft,sfb_small` after the synthesis channel was
-synthesized again. Every `dp_smoke` run gave the same figures as on the RTL (-73.6 dB
-error and 334 cycles of latency). The figures of each group, with run times and memory,
+synthesized again. The two groups that hold the canceller ran again after its weight RAMs
+moved to macros (`make gates GATES_GROUPS=canc_small
+GATES_RESET_GROUPS=canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small
+GATES_PARALLEL=1`), with 87,552 and 228,312 cells at gate level, and both passed. Because
+that run covers only those groups, its own verdict is a failure for the other units. Every
+`dp_smoke` run gave the same figures as on the RTL (-73.6 dB error and 334 cycles of
+latency). The figures of each group, with run times and memory,
 are in the verification plan (Gate-level runs).
 
 ### Layout
@@ -465,14 +476,9 @@ auxiliary beam the sum has no adder tree. The top level cannot be laid out until
   those, and the top level also waits on the canceller, the beam sum and the
   back-substitution, which are over 40,000 cells at the small build's size. The modules
   that are in no passing block are listed in Layout.
-- The small build's canceller keeps its four weight RAMs of exactly 4,096 bits in flops,
-  because only larger arrays go to macros, and that puts it at 99,916 cells, over the
-  layout limit. With arrays of 4,096 bits in register-file macros it synthesizes to 7,877
-  cells and 12 macros (`make pnr PNR_BLOCKS=canc PNR_TARGET=synth` on a copy of the RTL
-  with that change, which also passed `make ram-check`, `make unit-canc` and the small
-  build's `dp_smoke`, `dp_passthru` and `adp_converge`). The change is not made, because
-  it changes the small build's netlist, so the whole small build's synthesis and the
-  canceller's gate-level runs would have to be repeated with it.
+- The whole small build has not been timed whole since the small canceller's weight RAMs
+  moved to macros, because OpenROAD runs out of memory at the 7 GB cap of the last run
+  (`make synth SYNTH_UNITS=top_small_hier`). Every unit meets timing on its own.
 - The ingress laid out around its lane blocks misses setup by 537 ps after placement,
   because the lane flush runs unregistered from one lane's overrun output through
   `dln_ingress` into every lane, which the blocks' port budgets do not allow for. The
