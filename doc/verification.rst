@@ -966,16 +966,18 @@ of a branch half into a subtraction and the analysis bank test kills it. m38 swa
 operands of an inverse FFT stage's pair select and the inverse FFT test kills it
 (``make mutants MUTANT_ROWS=m37,m38``).
 
-A full run of the table took 525 s in the last clean-clone ``.ci/run``, with its baselines
+A full run of the table took 914 s in the last clean-clone ``.ci/run``, with its baselines
 taken from the suite and the formal proofs beside it, on the 8-core machine shared with
-one detailed layout route. Alone on the machine it took 499 s in the run before.
+two detailed layout routes and a synthesis run, and 2,021 s on two cores. Alone on the
+8-core machine it took 499 s in an earlier run.
 
 Gate-level runs
 ---------------
 
 ``make gates`` simulates the small build's synthesized netlist (``make synth
 SYNTH_UNITS=top_small_units``), in which every unit of ``dln_top`` has a netlist of its own
-and only the top level's glue is mapped flat. The whole netlist (1,888,447 cells) fits
+and only the top level's glue is mapped flat. The whole netlist (1,888,395 cells, the
+unit netlists times their instances) fits
 neither simulator in the 6 GB that each tool may use (``GATES_MEM_GB``), so it is run in
 groups of units. In each run the glue and the group's units are at gate level and every
 other unit is simulated from its RTL. A group names units (``canc_small``), a unit without
@@ -1061,12 +1063,12 @@ Yosys has flattened the cells' Liberty functions into each netlist.
      - 1207 s, 2.3 GB
      - 2 s, 23 MB
    * - ``ingress_small,power_small,snap_small,rst_sync,wbank_small``
-     - 140,772
+     - 140,720
      - dp_smoke, Verilator
      - passed
-     - 178 s, 2.2 GB
-     - 694 s, 1.7 GB
-     - 1 s, 18 MB
+     - 203 s, 2.2 GB
+     - 731 s, 2.7 GB
+     - 1.5 s, 18 MB
    * - ``afb_branch,afb_fft``
      - 476,260
      - reset from X, Icarus
@@ -1089,12 +1091,12 @@ Yosys has flattened the cells' Liberty functions into each netlist.
      - -
      - 89 s, 2.2 GB
    * - ``canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small``
-     - 228,312
+     - 228,260
      - reset from X, Icarus
      - passed, 3933 checks, 0 errors
-     - 157 s, 3.1 GB
+     - 166 s, 3.1 GB
      - -
-     - 82 s, 1.1 GB
+     - 83 s, 1.1 GB
    * - ``sfb_small``
      - 117,847
      - dp_smoke, Verilator
@@ -1110,13 +1112,20 @@ Yosys has flattened the cells' Liberty functions into each netlist.
      - -
      - 64 s, 0.7 GB
 
-The rows above the last two come from one ``make gates JOBS=2``, which passed every run on
-the netlists of the present RTL but the synthesis channel's. The two groups that hold the
+Each row comes from the last run of its group. Every group passed in one ``make gates
+JOBS=2``, and the groups named below ran again after their units were synthesized again.
+The two groups that hold the
 synthesis bank ran again after its channel was synthesized from the present RTL
 (``GATES_GROUPS=sfb_small GATES_RESET_GROUPS=afb_small-afb_branch-afb_fft,sfb_small``, the
-last two rows). That run covers only those units, so its own verdict is a failure for the
-others. In every group ``dp_smoke`` gave the same figures as on the RTL, so every cell of
-the present netlist has passed both runs at gate level.
+last two rows). The ``canc_small`` row comes from the run made after the canceller's weight
+RAMs moved to macros, in which both groups that hold the canceller passed. The two groups
+that hold the ingress ran again after its lane flush was registered, on the new ingress
+netlist and the present netlists of the other units
+(``GATES_GROUPS=ingress_small,power_small,snap_small,rst_sync,wbank_small
+GATES_RESET_GROUPS=canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small
+GATES_PARALLEL=1 JOBS=2``). Each of these later runs covers only its own groups, so its own
+verdict is a failure for the others. In every group ``dp_smoke`` gave the same figures as
+on the RTL, so every cell of the present netlist has passed both runs at gate level.
 
 Planned cases
 -------------
@@ -1230,10 +1239,10 @@ The two ``adp_mask`` tests failed as listed known issues and contribute no data.
      - Result
    * - RTL line points
      - 90% or more
-     - 595 of 595 (100.0%)
+     - 596 of 596 (100.0%)
    * - RTL branch points
      - 90% or more
-     - 501 of 501 (100.0%)
+     - 503 of 503 (100.0%)
    * - Points excluded by 12 rules
      - every one with a reason
      - 22
@@ -1262,21 +1271,26 @@ the next starts. Each stage uses the cores as follows.
 * ``make mutants`` takes the baselines from the coverage run and starts the rows whose test
   took longest there first, on three quarters of the cores.
 
-The table gives the stage times of the last two clean-clone runs of ``.ci/run`` with an
-empty ``HOME``.
+The table gives the stage times of the last clean-clone run of ``.ci/run`` with an empty
+``HOME`` on the 8-core machine, which shared it with two detailed layout routes and a
+synthesis run, and of a run pinned to two cores (``taskset -c 6,7``, with every other
+process kept off them) on the RTL and tests before the registered lane flush,
+``ctl_cancel_sync``, the overruns of ``dp_align`` and ``dp_resync`` and the length-change
+cases of ``ctl_power``. A run alone on the 8-core machine took 34 min (2,027 s) on the
+RTL and tests of the state before both.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Last clean-clone run, alone on the machine
-     - Run before, one detailed layout route beside its first 25 minutes
+     - 8 cores, beside two layout routes
+     - 2 cores, earlier suite
    * - ``coverage`` (instrumented suite, with ``lint`` and ``elab`` beside it)
-     - 1,457 s, 115 tests passed and the two listed known failures
-     - 1,509 s
+     - 2,774 s, 117 tests passed and the two listed known failures
+     - 3,844 s, 115 tests passed and the two listed known failures
    * - ``formal`` and ``mutants`` side by side
-     - 562 s (mutants), 10 formal tasks passed
-     - 534 s (mutants)
+     - 914 s (mutants), 10 formal tasks passed
+     - 2,021 s (mutants), 10 formal tasks passed
    * - Total, with the package installation
-     - 34 min (2,027 s)
-     - 34 min (2,056 s)
+     - 62 min (3,695 s)
+     - 98 min (5,883 s)
