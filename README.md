@@ -15,7 +15,7 @@ released, because its layout sign-off (`make pnr`) does not pass yet:
 | --- | --- |
 | `make check` (CI) | passes |
 | `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | passes on the present RTL: every unit meets timing (worst 45 ps), and the whole small build timed whole meets at 45 ps with OpenROAD capped at 11 GB. The timing of the gate-level netlist as a whole (`top_small_units`) runs out of memory and is not a sign-off figure (see Measured results) |
-| `make pnr`, every block of the list routed and timed at both corners | fails: five of the 27 blocks have a passing result for their present key, and the others were not run to the end in the time available or wait on sub-blocks that were not (see Layout) |
+| `make pnr`, every block of the list routed and timed at both corners | fails: six of the 27 blocks have a passing result for their present key, and the others were not run to the end in the time available or wait on sub-blocks that were not (see Layout) |
 | `make gates`, the small build's netlist at gate level | every cell of the present netlist passed both runs (see Measured results) |
 
 ```
@@ -360,6 +360,7 @@ of the list.
 | cordic_vec | `020a71d1a552b217` | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=1) | 23,128 | 0 | 7,724 | 693.3 | 50.4 | 1199.1 | 9.0 | 0 | 0 |
 | cordic_vec_real | `b1ff6c2be6327e50` | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=0) | 22,545 | 0 | 7,516 | 534.2 | 53.0 | 1168.6 | 11.3 | 0 | 0 |
 | qrd_bcell | `2f3c0e106ad8849f` | dln_qrd_bcell around cordic_vec, cordic_vec_real | 5,104 | 2 | 41,737 | 634.8 | 67.4 | 848.5 | 29.1 | 0 | 0 |
+| sfb_ola_sum | `2d9595ae830fcdbc` | dln_sfb_ola_sum | 4,338 | 16 | 6,610 | 848.3 | 47.8 | 1306.0 | 7.0 | 0 | 0 |
 | ingress_elem | `eba45ba455f6a149` | dln_ingress_lane (FIFO_DEPTH=32, MARK_PHASE_W=15) | 6,582 | 0 | 2,592 | 656.2 | 79.5 | 1037.2 | 14.0 | 0 | 0 |
 | ingress_cal | `99fe7d5bf5050d60` | dln_ingress_cal | 8,062 | 0 | 2,886 | 119.8 | 78.8 | 954.2 | 16.6 | 0 | 0 |
 
@@ -367,12 +368,12 @@ These blocks met every check at both corners in the store of the machine they ra
 (`make pnr`, figures from `syn/pnr_report.py`). The blocks of the list without a passing
 result for their present key are snap, power, wbank_reduced, cordic_rot, cordic_rot_real,
 qrd_bsub_reduced, qrd_icell, qrd_reduced, canc_cmac, canc, sfb_ifft, sfb_weight_lo,
-sfb_weight_hi, sfb_ola_sum, sfb_skid, sfb_reduced, ingress_reduced, afb_half, afb_fft,
-afb_reduced, cmac_sum_reduced and comb_reduced. They were not run to the end, because each
-detailed route took 30 to 120 minutes beside the other work and at most two routes run at
-once, and each unit that places sub-blocks waits until its sub-blocks have passed. The
-figures of earlier layouts of the same leaves on an earlier machine, whose results were
-not kept, are left out, because nothing in the store can be checked against them.
+sfb_weight_hi, sfb_skid, sfb_reduced, ingress_reduced, afb_half, afb_fft, afb_reduced,
+cmac_sum_reduced and comb_reduced. They were not run to the end, because each detailed
+route took 30 to 120 minutes beside the other work and at most two routes run at once, and
+each unit that places sub-blocks waits until its sub-blocks have passed. The figures of
+earlier layouts of the same leaves on an earlier machine, whose results were not kept, are
+left out, because nothing in the store can be checked against them.
 
 ## Known issues
 
@@ -406,7 +407,7 @@ not kept, are left out, because nothing in the store can be checked against them
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- Layout (`make pnr`, see Layout) is complete for five of the 27 blocks of the list,
+- Layout (`make pnr`, see Layout) is complete for six of the 27 blocks of the list,
   so `make pnr` fails. The rest were not run to the end in the time available, because a
   detailed route takes 30 to 120 minutes here and at most two run at once. The results
   are kept under their keys, so a later run on a machine that keeps the store goes on from
