@@ -375,6 +375,13 @@ each unit that places sub-blocks waits until its sub-blocks have passed. The fig
 earlier layouts of the same leaves on an earlier machine, whose results were not kept, are
 left out, because nothing in the store can be checked against them.
 
+ingress_reduced, the ingress at two lanes with the registered lane flush, met setup after
+clock tree synthesis with 4.6 ps to spare (`make pnr PNR_BLOCKS=ingress_reduced`, its
+`4_cts_final.rpt`), where the earlier ingress around its lane blocks missed by 537 ps on
+the unregistered flush. Its worst path after placement, before repair, was the reset's
+recovery into a flop, and the lane flush was no longer among them. It was still in
+detailed routing when these figures were taken.
+
 ## Known issues
 
 - Masking an element while a beam's canceller is converged lowers that beam's SINR by 17 to
