@@ -379,7 +379,7 @@ ingress_reduced, the ingress at two lanes with the registered lane flush, met se
 clock tree synthesis with 4.6 ps to spare (`make pnr PNR_BLOCKS=ingress_reduced`, its
 `4_cts_final.rpt`), where the earlier ingress around its lane blocks missed by 537 ps on
 the unregistered flush. Its worst path after placement, before repair, was the reset's
-recovery into a flop, and the lane flush was no longer among them. It was still in
+recovery into a flop, and no lane flush path was among the paths reported. It was still in
 detailed routing when these figures were taken.
 
 ## Known issues
