@@ -738,25 +738,25 @@ Block delivery
 ~~~~~~~~~~~~~~
 
 Block ``F`` (tag ``F``, reconstructing input frame ``F``) is considered for delivery only
-if frame ``F`` is valid.
+if frame ``F`` is valid. It is made from frames ``F`` to ``F + 240`` alone.
 
-* If any of frames ``F - 240`` to ``F - 16`` is not of ``F``'s generation, the block
-  starts its timeline and is not delivered and not counted.
-* Otherwise, if any of frames ``F + 16`` to ``F + 240`` is not of ``F``'s generation (the
-  old timeline ended within 15 frames of ``F``), the block is dropped and counted.
+* If any of frames ``F + 16`` to ``F + 240`` is not of ``F``'s generation (the timeline
+  ended within 15 frames of ``F``), the block is dropped and counted.
 * Otherwise the block enters the 64-beat skid buffer if it has room for 16 beats, and is
   dropped and counted if not.
 
-Frames are taken in arrival order. A frame cut short at a release counts as a frame of
-another generation, and after a reset the first 15 complete frames only start a timeline.
-A block is admitted to the skid buffer only if, in the cycle its first beat is written, at
+Frames are taken in arrival order, and a frame cut short at a release counts as a frame of
+another generation. The first blocks of a timeline are delivered like any other, because
+the analysis bank reads the samples before ``SYNC_TIME`` as zero (see Filter banks). A
+block is admitted to the skid buffer only if, in the cycle its first beat is written, at
 most 48 beats of earlier blocks are left unread after that cycle's read.
 
 The first delivered block of a timeline, and the first delivered block after a dropped
-one, has ``DISC`` set. A dropped block increments the beam's ``OUT_DROP`` counter and
-sets ``IRQ_STATUS.OUT_DROP``. So, per beam, the delivered samples are exactly the samples
-of valid frames, minus the first 15 frames of each timeline, minus the counted drops,
-each under its own time tag.
+one, has ``DISC`` set. A dropped block, at a timeline end or for lack of room, increments
+the beam's ``OUT_DROP`` counter and sets ``IRQ_STATUS.OUT_DROP`` in the cycle before its
+first beat would have been presented with the modem ready and the skid buffer empty. So,
+per beam, the delivered samples are exactly the samples of valid frames minus 16 for every
+counted drop, each under its own time tag.
 
 Epoch and transition
 ~~~~~~~~~~~~~~~~~~~~
@@ -766,7 +766,8 @@ weights or the auxiliary set. If both switch on the same frame, the beam's own c
 gives the epoch. If such a commit switched at frame ``T``, blocks with tag
 ``F < T - 240`` carry the old epoch with ``TRANS`` low, blocks with
 ``T - 240 <= F < T`` carry the old epoch with ``TRANS`` high, and blocks with ``F >= T``
-carry the new epoch. After reset every epoch is 0.
+carry the new epoch. A commit that switches a beam to the epoch number it already carries
+is a switch like any other. After reset every epoch is 0.
 
 Latency
 ~~~~~~~
@@ -824,11 +825,21 @@ checks it once, when the write address is accepted, in this order:
    * - A beat with a ``WSTRB`` that is not all ones
      - SLVERR
 
-A burst's target is decoded from ``AWADDR``. A burst that crosses a 4 KiB boundary gets
-DECERR if any of its bytes is outside the present regions, and SLVERR otherwise. The
-number of beats is taken from ``AWLEN``. Every accepted burst that starts in a present
-region holds its target open until its response handshake, even if it is refused, and
-``IRQ_STATUS.AXI_ERR`` is set when the last beat of a refused burst arrives.
+A burst's target is decoded from ``AWADDR``. The bytes of a burst are those that its type
+addresses, counted from ``A``, which is ``AWADDR`` rounded down to a multiple of the
+transfer size ``2^AWSIZE``:
+
+* FIXED: ``AWADDR`` to ``A + 2^AWSIZE - 1``.
+* WRAP with 2, 4, 8 or 16 beats: the wrap window of ``(AWLEN + 1) x 2^AWSIZE`` bytes that
+  holds ``AWADDR``, aligned to its own size.
+* INCR, the reserved type and WRAP of any other length: ``AWADDR`` to
+  ``A + (AWLEN + 1) x 2^AWSIZE - 1``.
+
+A burst that crosses a 4 KiB boundary gets DECERR if any of its bytes is outside the present
+regions, and SLVERR otherwise. The number of beats is taken from ``AWLEN``. Every accepted
+burst that starts in a present region holds its target open until its response handshake,
+even if it is refused, and ``IRQ_STATUS.AXI_ERR`` is set when the last beat of a refused
+burst arrives.
 
 Every beat of a refused burst is still accepted. The loader holds an accepted burst in a
 4 KiB burst buffer and writes it into the target's shadow bank only when its last beat
