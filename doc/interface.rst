@@ -176,16 +176,21 @@ Each lane has a 32-entry deskew FIFO. Alignment supports a lane-to-lane skew of 
 samples between the marked beats.
 
 #. A pulse on ``sync_i`` arms alignment. ``LANE_EN`` is sampled at the pulse. Disabled
-   lanes keep ``tready`` high, discard their beats and carry zero samples.
+   lanes keep ``tready`` high, discard their beats and carry zero samples. Beats accepted
+   in the cycle of any sync pulse are discarded, so a marked beat in that cycle is not
+   taken.
 #. Each enabled lane discards beats until it accepts a beat with ``tuser`` high (its
    marked beat). From the marked beat onward the lane writes one FIFO entry every cycle:
    the accepted beat, or a zero flagged as a gap in a cycle without a beat.
 #. The lanes are released together two cycles after the cycle in which the last enabled
    lane accepts its marked beat. In the release cycle every enabled lane pops its marked
    beat, and from then on the ingress pops one entry from every enabled lane every cycle.
+   With no lane enabled, the release comes two cycles after the first cycle of the search
+   for marked beats.
 #. The sample popped in the release cycle has sample time ``SYNC_TIME`` (bits 3:0 are
    always zero). Each later cycle's sample has the next time. ``TIME`` reads the time of
-   the sample popped in the cycle of the read.
+   the sample popped in the cycle of the read, and a ``STATUS`` read in the release cycle
+   returns ``RUNNING`` set and the new ``GEN``.
 
 A lane's ``tready`` is high whenever its logic is out of reset and the clearing sweep is
 done, unless its FIFO is full and not popped in the same cycle. After release a lane
@@ -194,15 +199,18 @@ with.
 
 Before release, a FIFO that fills (a skew of more than 31 samples) restarts alignment. A
 lane that accepts its marked beat in cycle ``a`` holds 32 entries from cycle ``a + 32``.
-The first cycle in which an enabled lane must write into its full FIFO counts an overrun
-on every such lane and sets ``IRQ_STATUS.ALIGN_FAIL``. The lanes empty their FIFOs at the
-end of the next cycle, the flush cycle. In the flush cycle every lane still holds its
-entries, so a full FIFO keeps ``tready`` low, but no overrun is counted and no release can
-start, even if every enabled lane holds its marked beat by then. Beats accepted in the
-overrun cycle and in the flush cycle are discarded, marked beats among them, and from the
-cycle after the flush every enabled lane discards beats until its next marked beat. A sync
-pulse in the overrun cycle empties the FIFOs in its own cycle instead, and no flush cycle
-follows.
+Apart from the cycle just before the release, in which the lanes are already read, the
+first cycle in which an enabled lane must write into its full FIFO counts an overrun on
+every such lane and sets ``IRQ_STATUS.ALIGN_FAIL``. The lanes empty their FIFOs at the
+end of the next cycle, the flush cycle. In the overrun cycle every lane that is not full
+still writes its entry, so a lane that held 31 entries is full in the flush cycle. In the
+flush cycle every lane still holds its entries, so a full FIFO keeps ``tready`` low, but
+no overrun is counted and no release can start, even if every enabled lane holds its
+marked beat by then. Beats accepted in the overrun cycle and in the flush cycle are
+discarded, marked beats among them, and from the cycle after the flush every enabled lane
+discards beats until its next marked beat. A sync pulse in the overrun cycle instead
+empties the FIFOs at the end of its own cycle, and no flush cycle follows. A full FIFO
+keeps ``tready`` low in the pulse cycle.
 
 After release, a cycle without a beat on an enabled lane is a gap. The lane writes a zero
 in that sample's slot and counts the gap, so a beat that is lost never moves the lane in
@@ -214,15 +222,18 @@ slot late. The slip check below detects this.
 A new pulse on ``sync_i`` while running realigns every lane. From the pulse the ingress
 emits zero samples. The frame in progress at the pulse is completed with zeros and keeps
 its tag and generation, and the lanes start looking for their marked beats only after that
-frame's last slot, so a marked beat that arrives before then is discarded. Beats accepted
-in the cycle of the pulse are discarded too. The frames after it, up to the release, are
+frame's last slot, so a marked beat that arrives before then is discarded. The frames after it, up to the release, are
 fill frames (see Sample time, frames and generations). At the release the time base
-reloads from ``SYNC_TIME``.
+reloads from ``SYNC_TIME``. A pulse during a realignment samples ``LANE_EN`` and
+``LANE_MARK_PERIOD`` again. Before the frame in progress has ended it changes nothing
+else. During the search for marked beats it empties the FIFOs, and the search starts
+again in the next cycle.
 
 Gaps and link drops are counted when the gap's slot is popped, and only while the time
-base runs. A gap between a lane's marked beat and the release is therefore counted at the
-release. Before the first release ``TIME`` reads zero. During a realignment it keeps
-counting with ``STATUS.RUNNING`` low.
+base runs. A gap popped in the cycle of a sync pulse is not counted. A gap between a
+lane's marked beat and the release is therefore counted at the release. Before the first
+release ``TIME`` reads zero. During a realignment it keeps counting with
+``STATUS.RUNNING`` low.
 
 Slip check
 ~~~~~~~~~~
@@ -454,11 +465,11 @@ canceller weights for a beam every 64 rounds.
   solver, and auxiliary beams outside the beam's selection are forced to zero. The input
   shift and the selection are the ``INPUT_SHIFT`` and ``AUX_SEL`` taken at the beam's last
   restart (see Restarts).
-* A snapshot from an invalid frame, or with a saturated main or selected auxiliary sample,
-  is skipped, leaves the problem's state unchanged for that round and counts in
-  ``SKIPS``. So does a snapshot that a problem lacks in a round, which happens only around
-  a reset of the block or a re-sync. Snapshots discarded around a restart are
-  not counted (see Restarts).
+* A snapshot from a frame that is not valid (an invalid frame or a fill frame), or with a
+  saturated main or selected auxiliary sample, is skipped, leaves the problem's state
+  unchanged for that round and counts in ``SKIPS``. So does a snapshot that a problem
+  lacks in a round, which happens only around a reset of the block or a re-sync.
+  Snapshots discarded around a restart are not counted (see Restarts).
 * The forgetting factor of beam ``u`` is ``1 - 2^-LAMBDA_SHIFT``, with ``LAMBDA_SHIFT``
   from 6 to 12 (other values are clamped).
 * Beam ``u`` posts in rounds ``16 u`` to ``16 u + 15`` of every 64, from two problems per
@@ -837,17 +848,17 @@ transfer size ``2^AWSIZE``:
 
 A burst that crosses a 4 KiB boundary gets DECERR if any of its bytes is outside the present
 regions, and SLVERR otherwise. The number of beats is taken from ``AWLEN``. Every accepted
-burst that starts in a present region holds its target open until its response handshake,
-even if it is refused, and ``IRQ_STATUS.AXI_ERR`` is set when the last beat of a refused
-burst arrives.
+burst that starts in a present region holds its target open from write-address acceptance
+through the cycle of its response handshake, even if it is refused, and a commit naming an
+open target is refused with ``AXI_OPEN``. ``IRQ_STATUS.AXI_ERR`` is set when the last beat
+of a refused burst arrives.
 
 Every beat of a refused burst is still accepted. The loader holds an accepted burst in a
 4 KiB burst buffer and writes it into the target's shadow bank only when its last beat
 has arrived with all strobes set, so a refused burst writes nothing, whichever beat was
 bad. The write response follows the last RAM write. ``awready`` stays low from the
 acceptance of a write address until its response handshake, and ``wready`` is low while
-no burst is open. From write-address acceptance until the response handshake the burst
-holds its target open, and a commit naming an open target is refused.
+no burst is open.
 
 Reads are not supported, because the table read ports are busy every cycle. The loader
 accepts a read address, returns ``ARLEN + 1`` beats with zero data, ``RRESP`` SLVERR and
@@ -1299,7 +1310,9 @@ its map. The C header ``sw/dln_regs.h`` gives the same offsets and fields.
 Every APB access completes with zero or more wait states. A ``COMMIT`` or ``CANCEL``
 write takes one wait state for its checks, and other accesses take none. A misaligned
 address counts as unmapped, and reserved bits of read-write registers read as zero, except
-in ``COMMIT`` and ``CANCEL``, which read back the whole word written.
+in ``COMMIT`` and ``CANCEL``, which read back the whole word written. Read-write fields
+read back as written unless the table says otherwise. Rounding and clamping
+(``LANE_MARK_PERIOD``, ``LAMBDA_SHIFT``) apply only where the value is used.
 
 Interrupts
 ~~~~~~~~~~

@@ -426,9 +426,6 @@ detailed routing when these figures were taken.
 - The testbench's latency measurement picks output blocks by their time tags, not by
   their alignment generation, so after a re-sync to an earlier `SYNC_TIME` it can pair
   blocks of two timelines. No test re-syncs to an earlier time and then measures latency.
-- The interface specification does not say whether a frame in progress at a sync pulse,
-  which the ingress completes with zeros and marks valid, counts in a power measurement
-  as a fill frame. The block counts it as a valid frame.
 - A lane's marked and overrun outputs still depend on its `tvalid` and `tuser` inputs
   within the cycle before they reach the flops of `dln_ingress`, so that path uses part
   of the lane block's port budget.
