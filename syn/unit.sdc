@@ -1,17 +1,17 @@
 # Unit timing constraints
 
-set clock_period $::env(CLOCK_PERIOD)
-set io_delay [expr {0.2 * $clock_period}]
+source [file join [file dirname $::env(SDC_FILE)] pnr io_budget.tcl]
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Budget a fifth of the period to the neighbouring unit on every data port
+# Charge the data ports with the layout's port budget. The clocks are ideal before
+# placement, so the budget is timed against the unit's own clock without latency.
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
-set_input_delay -clock clk -max $io_delay $data_inputs
-set_input_delay -clock clk -min 0 $data_inputs
-set_output_delay -clock clk -max $io_delay $data_outputs
-set_output_delay -clock clk -min 0 $data_outputs
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_output_delay -clock clk -max $output_delay_max $data_outputs
+set_output_delay -clock clk -min $output_delay_min $data_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 $data_outputs
 

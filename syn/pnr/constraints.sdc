@@ -12,9 +12,10 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # One constraint file serves both corners. The virtual clock carries the slow
 # corner's latency, where setup binds, and the minimum delays carry the difference
 # between the corners, so that the hold checks, which bind at the fast corner, see
-# the fast corner's latency: an input launched that much earlier, an output
-# required that much earlier (a minimum output delay counts against the clock). The corner report re-times each
-# corner with its own latency and the unshifted minimum delays.
+# the fast corner's latency. An input is launched that much earlier, and an output is
+# required that much earlier, because a minimum output delay counts against the
+# clock. The corner report times each corner again with its own latency and the
+# unshifted minimum delays.
 set io_fast_lead [expr {$io_latency_slow - $io_latency_fast}]
 create_clock -name clk_io -period $clock_period
 set_clock_latency -source $io_latency_slow [get_clocks clk_io]
@@ -27,6 +28,13 @@ set_output_delay -clock clk_io -max $output_delay_max $data_outputs
 set_output_delay -clock clk_io -min [expr {$output_delay_min + $io_fast_lead}] $data_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 $data_outputs
+
+# Drop the setup check of paths straight from an input to an output of a block placed
+# as a macro, because the block above times them whole through the combinational arcs
+# of this block's timing model
+if {[info exists ::env(PNR_AS_MACRO)] && $::env(PNR_AS_MACRO) ne ""} {
+  set_false_path -setup -from $data_inputs -to $data_outputs
+}
 
 # The reset is released by a synchronizer on clk_i in the top, so rst_ni keeps
 # its input delays and the flow times recovery and removal on every flop it clears.

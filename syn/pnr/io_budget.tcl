@@ -1,4 +1,5 @@
-# Port budget of a block, shared by the constraints and the corner report
+# Port budget of a block, shared by the layout constraints, the corner report and the
+# unit timing
 
 set clock_period 2170
 
@@ -8,8 +9,13 @@ set clock_period 2170
 set io_latency_slow 250
 set io_latency_fast 150
 
-# A fifth of the period for the neighbouring block on every port
-set input_delay_max [expr {0.20 * $clock_period}]
-set input_delay_min [expr {0.05 * $clock_period}]
-set output_delay_max [expr {0.20 * $clock_period}]
+# Charge every port with 0.55 of the period outside the block. A path across a unit
+# boundary then takes 0.45 of the period in each unit and leaves 0.1 (217 ps) for the
+# wire between them.
+set input_delay_max [expr {0.55 * $clock_period}]
+set output_delay_max [expr {0.55 * $clock_period}]
+
+# Let an input change from the clock edge on, which is all that the driving unit's
+# minimum output delay promises
+set input_delay_min 0
 set output_delay_min 0
