@@ -8,9 +8,14 @@ jobs=${SYNTH_JOBS:-$(nproc)}
 mkdir -p "$out"
 
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
-export CLOCK_PERIOD=2170
 export FILE_LIST=rtl/dln_large.f
 export SDC_FILE=syn/unit.sdc
+
+# Take the clock period from the port budget that the unit constraints share with layout
+CLOCK_PERIOD=$(awk '$1 == "set" && $2 == "clock_period" {print $3}' syn/pnr/io_budget.tcl)
+[[ $CLOCK_PERIOD =~ ^[0-9.]+$ ]] || { echo "synth: no clock period in syn/pnr/io_budget.tcl"; exit 1; }
+export CLOCK_PERIOD
+
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 # Slow-corner cells and every macro the RAM wrappers can place
@@ -105,7 +110,13 @@ run_unit() {
     grep -E "^Error" "$dir/sta.log" | head -5 | sed 's/^/  /'
     return 0
   fi
-  echo "synth: $name done in $((SECONDS - start)) s, worst slack $(awk '/^slack/ {print $2}' "$dir/timing.txt") ps"
+  local slack
+  slack=$(awk '/^slack/ {print $2}' "$dir/timing.txt")
+  if [[ $slack == -* ]]; then
+    echo "synth: $name MISSES timing in $((SECONDS - start)) s, worst slack $slack ps"
+  else
+    echo "synth: $name done in $((SECONDS - start)) s, worst slack $slack ps"
+  fi
 }
 export -f run_unit
 export out
@@ -157,6 +168,7 @@ unit_count() {
 # Tabulate standard cells, macros, area, slack and the worst path of each unit
 summary=$out/summary.txt
 failed=0
+missed=0
 {
   printf '%-12s %-36s %9s %6s %11s %9s  %s\n' unit top cells macros "area um2" "slack ps" "worst path"
   while read -r name top rest; do
@@ -212,6 +224,7 @@ failed=0
     dir=$out/$name
     if awk '$1 == "slack" && $2 < 0 {found = 1} END {exit !found}' "$dir/timing.txt" 2> /dev/null; then
       printf '\n%s misses timing (slack ps, logic levels without buffers, start, end):\n' "$name"
+      missed=$((missed + 1))
       awk '$1 == "path" {printf "  %8s %3s  %s -> %s\n", $2, $3, $4, $5}' "$dir/timing.txt" |
         sed 's/\$_[A-Z0-9_]*//g'
     fi
@@ -220,8 +233,8 @@ failed=0
 
 echo
 cat "$summary"
-if [ "$failed" -ne 0 ]; then
-  echo "synth: $failed units FAILED"
+if [ "$failed" -ne 0 ] || [ "$missed" -ne 0 ]; then
+  echo "synth: FAILED, $failed units without a result and $missed units with negative slack"
   exit 1
 fi
 echo "synth: every unit synthesized and timed, summary in $summary"
