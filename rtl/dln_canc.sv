@@ -14,6 +14,7 @@ module dln_canc
     input dln_cpx_t [N_AUX-1:0][N_LANE-1:0] comb_canc_aux,
     input dln_side_t comb_canc_side,
     input logic [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch,
+    input logic [N_USER-1:0] comb_canc_switch,
 
     input logic [N_USER-1:0] wbank_canc_bypass,
 
@@ -31,7 +32,8 @@ module dln_canc
 
     output dln_cpx_t  [N_USER-1:0][ N_LANE-1:0] canc_sfb_data,
     output dln_side_t                           canc_sfb_side,
-    output logic      [N_USER-1:0][EPOCH_W-1:0] canc_sfb_epoch
+    output logic      [N_USER-1:0][EPOCH_W-1:0] canc_sfb_epoch,
+    output logic      [N_USER-1:0]              canc_sfb_switch
 );
 
   // Weight RAM word: one subband's weights for every auxiliary beam
@@ -76,6 +78,7 @@ module dln_canc
 
   dln_side_t                                        side_pipe_q  [OUT_STAGE+1];
   logic        [N_USER-1:0][EPOCH_W-1:0]            epoch_pipe_q [OUT_STAGE+1];
+  logic        [N_USER-1:0]                         switch_pipe_q[OUT_STAGE+1];
   dln_cpx_t    [N_USER-1:0][ N_LANE-1:0]            main_pipe_q  [ DIFF_STAGE];
 
   dln_cpx_t    [ N_AUX-1:0][ N_LANE-1:0]            aux_p0;
@@ -176,19 +179,22 @@ module dln_canc
     end
   end
 
-  // Carry sideband, epochs and main beams with the data
+  // Carry sideband, epochs, switch flags and main beams with the data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s <= OUT_STAGE; s++) begin
-        side_pipe_q[s]  <= '0;
-        epoch_pipe_q[s] <= '0;
+        side_pipe_q[s]   <= '0;
+        epoch_pipe_q[s]  <= '0;
+        switch_pipe_q[s] <= '0;
       end
     end else begin
-      side_pipe_q[0]  <= comb_canc_side;
-      epoch_pipe_q[0] <= comb_canc_epoch;
+      side_pipe_q[0]   <= comb_canc_side;
+      epoch_pipe_q[0]  <= comb_canc_epoch;
+      switch_pipe_q[0] <= comb_canc_switch;
       for (int unsigned s = 1; s <= OUT_STAGE; s++) begin
-        side_pipe_q[s]  <= side_pipe_q[s-1];
-        epoch_pipe_q[s] <= epoch_pipe_q[s-1];
+        side_pipe_q[s]   <= side_pipe_q[s-1];
+        epoch_pipe_q[s]  <= epoch_pipe_q[s-1];
+        switch_pipe_q[s] <= switch_pipe_q[s-1];
       end
     end
   end
@@ -319,9 +325,10 @@ module dln_canc
     assign canc_wbank_sat[u] = |clip_out_q[u];
   end
 
-  assign canc_sfb_data  = beam_out_q;
-  assign canc_sfb_side  = side_pipe_q[OUT_STAGE];
-  assign canc_sfb_epoch = epoch_pipe_q[OUT_STAGE];
+  assign canc_sfb_data   = beam_out_q;
+  assign canc_sfb_side   = side_pipe_q[OUT_STAGE];
+  assign canc_sfb_epoch  = epoch_pipe_q[OUT_STAGE];
+  assign canc_sfb_switch = switch_pipe_q[OUT_STAGE];
 
   // Scale the main sample to the sum's fraction, with the rounding half placed
   // below it, so that the subtraction rounds without an adder of its own

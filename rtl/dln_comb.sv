@@ -28,6 +28,7 @@ module dln_comb
     output logic      [N_BEAM-1:0][ N_LANE-1:0] comb_canc_sat,
     output dln_side_t                           comb_canc_side,
     output logic      [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch,
+    output logic      [N_USER-1:0]              comb_canc_switch,
 
     output logic [N_AUX-1:0] comb_snap_aux_changed
 );
@@ -54,6 +55,7 @@ module dln_comb
 
   dln_side_t                                           side_pipe_q        [OUT_STAGE+1];
   logic        [  N_USER-1:0][EPOCH_W-1:0]             epoch_pipe_q       [OUT_STAGE+1];
+  logic        [ OUT_STAGE:0][ N_USER-1:0]             switch_pipe_q;
   logic        [ OUT_STAGE:0][  N_AUX-1:0]             aux_changed_pipe_q;
 
   dln_cpx_t    [  N_ELEM-1:0][ N_LANE-1:0]             data_p0;
@@ -106,17 +108,23 @@ module dln_comb
     end
   end
 
-  // Carry sideband, epochs and the auxiliary change mask of a switch with the data
+  // Carry sideband, epochs, switch flags and the auxiliary change mask of a switch with the
+  // data. The switch flag is set for the whole frame that switches, also when the epoch
+  // number stays the same.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned s = 0; s <= OUT_STAGE; s++) begin
         side_pipe_q[s]  <= '0;
         epoch_pipe_q[s] <= '0;
       end
+      switch_pipe_q      <= '0;
       aux_changed_pipe_q <= '0;
     end else begin
       side_pipe_q[0] <= afb_comb_side;
       aux_changed_pipe_q[0] <= commit_hit[AUX_SET] ? wbank_comb_aux_changed : '0;
+      if (frame_start) begin
+        switch_pipe_q[0] <= epoch_en;
+      end
       for (int unsigned u = 0; u < N_USER; u++) begin
         if (epoch_en[u]) begin
           epoch_pipe_q[0][u] <= epoch_next[u];
@@ -125,6 +133,7 @@ module dln_comb
       for (int unsigned s = 1; s <= OUT_STAGE; s++) begin
         side_pipe_q[s]        <= side_pipe_q[s-1];
         epoch_pipe_q[s]       <= epoch_pipe_q[s-1];
+        switch_pipe_q[s]      <= switch_pipe_q[s-1];
         aux_changed_pipe_q[s] <= aux_changed_pipe_q[s-1];
       end
     end
@@ -208,6 +217,7 @@ module dln_comb
   assign comb_canc_sat = clip_out_q;
   assign comb_canc_side = side_pipe_q[OUT_STAGE];
   assign comb_canc_epoch = epoch_pipe_q[OUT_STAGE];
+  assign comb_canc_switch = switch_pipe_q[OUT_STAGE];
   assign comb_snap_aux_changed = aux_changed_pipe_q[OUT_STAGE];
 
 endmodule

@@ -118,6 +118,7 @@ module dln_top
   logic           [    N_BEAM-1:0][       N_LANE-1:0]             comb_canc_sat;
   dln_side_t                                                      comb_canc_side;
   logic           [    N_USER-1:0][      EPOCH_W-1:0]             comb_canc_epoch;
+  logic           [    N_USER-1:0]                                comb_canc_switch;
   logic           [     N_AUX-1:0]                                comb_snap_aux_changed;
 
   // Snapshot unit and solver
@@ -153,6 +154,7 @@ module dln_top
   dln_cpx_t       [    N_USER-1:0][       N_LANE-1:0]             canc_sfb_data;
   dln_side_t                                                      canc_sfb_side;
   logic           [    N_USER-1:0][      EPOCH_W-1:0]             canc_sfb_epoch;
+  logic           [    N_USER-1:0]                                canc_sfb_switch;
 
   // Synthesis bank
   logic           [    N_USER-1:0]                                sfb_wbank_drop;
@@ -239,6 +241,7 @@ module dln_top
       .comb_canc_sat         (comb_canc_sat),
       .comb_canc_side        (comb_canc_side),
       .comb_canc_epoch       (comb_canc_epoch),
+      .comb_canc_switch      (comb_canc_switch),
       .comb_snap_aux_changed (comb_snap_aux_changed)
   );
 
@@ -319,6 +322,7 @@ module dln_top
       .comb_canc_aux      (comb_canc_aux),
       .comb_canc_side     (comb_canc_side),
       .comb_canc_epoch    (comb_canc_epoch),
+      .comb_canc_switch   (comb_canc_switch),
       .wbank_canc_bypass  (wbank_canc_bypass),
       .qrd_canc_wr_en     (qrd_canc_wr_en),
       .qrd_canc_wr_beam   (qrd_canc_wr_beam),
@@ -333,7 +337,8 @@ module dln_top
       .canc_wbank_sat     (canc_wbank_sat),
       .canc_sfb_data      (canc_sfb_data),
       .canc_sfb_side      (canc_sfb_side),
-      .canc_sfb_epoch     (canc_sfb_epoch)
+      .canc_sfb_epoch     (canc_sfb_epoch),
+      .canc_sfb_switch    (canc_sfb_switch)
   );
 
   // Synthesis filter bank and beam outputs
@@ -345,6 +350,7 @@ module dln_top
       .canc_sfb_data     (canc_sfb_data),
       .canc_sfb_side     (canc_sfb_side),
       .canc_sfb_epoch    (canc_sfb_epoch),
+      .canc_sfb_switch   (canc_sfb_switch),
       .m_axis_beam_tvalid(m_axis_beam_tvalid),
       .m_axis_beam_tready(m_axis_beam_tready),
       .m_axis_beam_tdata (m_axis_beam_tdata),

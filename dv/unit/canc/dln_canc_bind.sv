@@ -17,5 +17,6 @@ bind dln_canc dln_canc_chk #(
     .canc_qrd_flip     (canc_qrd_flip),
     .canc_wbank_sat    (canc_wbank_sat),
     .canc_sfb_side     (canc_sfb_side),
-    .canc_sfb_epoch    (canc_sfb_epoch)
+    .canc_sfb_epoch    (canc_sfb_epoch),
+    .canc_sfb_switch   (canc_sfb_switch)
 );

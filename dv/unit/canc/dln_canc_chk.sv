@@ -20,7 +20,8 @@ module dln_canc_chk
     input logic      [N_USER-1:0]              canc_qrd_flip,
     input logic      [N_USER-1:0]              canc_wbank_sat,
     input dln_side_t                           canc_sfb_side,
-    input logic      [N_USER-1:0][EPOCH_W-1:0] canc_sfb_epoch
+    input logic      [N_USER-1:0][EPOCH_W-1:0] canc_sfb_epoch,
+    input logic      [N_USER-1:0]              canc_sfb_switch
 );
 
   // Solver requests name a present beam
@@ -71,6 +72,25 @@ module dln_canc_chk
       canc_sfb_epoch
   ))
   else $error("canc: epoch changed inside a frame");
+
+  // Hold one switch flag per frame at the outputs
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (canc_sfb_side.slot != '0) && $stable(
+      canc_sfb_side.tag
+  ) && $stable(
+      canc_sfb_side.gen
+  ) |-> $stable(
+      canc_sfb_switch
+  ))
+  else $error("canc: switch flag changed inside a frame");
+
+  // Change an epoch only on a frame flagged as a switch. The beamformer changes an epoch
+  // only with its switch flag, so a flag carried in another stage than the epoch fails here.
+  for (genvar u = 0; u < N_USER; u++) begin : g_switch
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+        canc_sfb_epoch[u]
+    ) |-> canc_sfb_switch[u])
+    else $error("canc: epoch of beam %0d changed without its switch flag", u);
+  end
 
   // Report saturation only for valid frames
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -46,6 +46,7 @@ module tb_canc_env
   typedef struct {
     dln_side_t                         side;
     logic [N_USER-1:0][EPOCH_W-1:0]    epoch;
+    logic [N_USER-1:0]                 switch_flag;
     dln_cpx_t [N_USER-1:0][N_LANE-1:0] beam;
     logic [N_USER-1:0][N_LANE-1:0]     clip;
   } expect_t;
@@ -56,6 +57,7 @@ module tb_canc_env
   dln_cpx_t  [ N_AUX-1:0][ N_LANE-1:0] comb_canc_aux;
   dln_side_t                           comb_canc_side;
   logic      [N_USER-1:0][EPOCH_W-1:0] comb_canc_epoch;
+  logic      [N_USER-1:0]              comb_canc_switch;
   logic      [N_USER-1:0]              wbank_canc_bypass;
   logic                                qrd_canc_wr_en;
   logic      [USER_W-1:0]              qrd_canc_wr_beam;
@@ -71,6 +73,7 @@ module tb_canc_env
   dln_cpx_t  [N_USER-1:0][ N_LANE-1:0] canc_sfb_data;
   dln_side_t                           canc_sfb_side;
   logic      [N_USER-1:0][EPOCH_W-1:0] canc_sfb_epoch;
+  logic      [N_USER-1:0]              canc_sfb_switch;
 
   dln_canc #(
       .N_USER(N_USER),
@@ -82,6 +85,7 @@ module tb_canc_env
       .comb_canc_aux      (comb_canc_aux),
       .comb_canc_side     (comb_canc_side),
       .comb_canc_epoch    (comb_canc_epoch),
+      .comb_canc_switch   (comb_canc_switch),
       .wbank_canc_bypass  (wbank_canc_bypass),
       .qrd_canc_wr_en     (qrd_canc_wr_en),
       .qrd_canc_wr_beam   (qrd_canc_wr_beam),
@@ -96,7 +100,8 @@ module tb_canc_env
       .canc_wbank_sat     (canc_wbank_sat),
       .canc_sfb_data      (canc_sfb_data),
       .canc_sfb_side      (canc_sfb_side),
-      .canc_sfb_epoch     (canc_sfb_epoch)
+      .canc_sfb_epoch     (canc_sfb_epoch),
+      .canc_sfb_switch    (canc_sfb_switch)
   );
 
   // Reference state: weights by value, the active and shadow copy of every subband
@@ -138,6 +143,9 @@ module tb_canc_env
   int unsigned partial_sel_count;
   int unsigned mixed_sel_count;
   int unsigned unlatched_count;
+  int unsigned switch_count;
+  int unsigned switch_keep_count;
+  logic [N_USER-1:0][EPOCH_W-1:0] prior_epoch;
   int unsigned restart_kind_count[N_KIND];
   int unsigned cancel_count;
 
@@ -345,8 +353,9 @@ module tb_canc_env
     end
 
     // Expected output of this cycle
-    ex.side  = comb_canc_side;
+    ex.side = comb_canc_side;
     ex.epoch = comb_canc_epoch;
+    ex.switch_flag = comb_canc_switch;
     for (int unsigned u = 0; u < N_USER; u++) begin
       for (int unsigned l = 0; l < N_LANE; l++) begin
         ex.beam[u][l] = canc_out(u, l, clip);
@@ -424,6 +433,24 @@ module tb_canc_env
     if (canc_sfb_epoch != ex.epoch) begin
       fail($sformatf("epochs %h, expected %h", canc_sfb_epoch, ex.epoch));
     end
+    if (canc_sfb_switch !== ex.switch_flag) begin
+      fail($sformatf(
+           "switch flags %b, expected %b (tag %h slot %0d)",
+           canc_sfb_switch,
+           ex.switch_flag,
+           ex.side.tag,
+           ex.side.slot
+           ));
+    end
+    if (ex.side.slot == 0) begin
+      for (int unsigned u = 0; u < N_USER; u++) begin
+        if (ex.switch_flag[u]) begin
+          switch_count++;
+          switch_keep_count += (ex.epoch[u] == prior_epoch[u]);
+        end
+      end
+      prior_epoch = ex.epoch;
+    end
     for (int unsigned u = 0; u < N_USER; u++) begin
       for (int unsigned l = 0; l < N_LANE; l++) begin
         if (canc_sfb_data[u][l] !== ex.beam[u][l]) begin
@@ -487,8 +514,15 @@ module tb_canc_env
     if (side.slot == 0) begin
       next_tag  = side.tag + TIME_W'(HOP);
       data_mode = $urandom_range(9) < 5 ? 0 : $urandom_range(9) < 5 ? 1 : 2;
+      // Switch some beams, as the beamformer does, sometimes to the same epoch number
       for (int unsigned u = 0; u < N_USER; u++) begin
-        comb_canc_epoch[u] <= EPOCH_W'($urandom());
+        comb_canc_switch[u] <= 1'b0;
+        if ($urandom_range(2) == 0) begin
+          comb_canc_switch[u] <= 1'b1;
+          if ($urandom_range(1) == 0) begin
+            comb_canc_epoch[u] <= EPOCH_W'($urandom());
+          end
+        end
       end
     end
     comb_canc_side <= side;
@@ -648,6 +682,10 @@ module tb_canc_env
     comb_canc_main        = '0;
     comb_canc_aux         = '0;
     comb_canc_epoch       = '0;
+    comb_canc_switch      = '0;
+    switch_count          = 0;
+    switch_keep_count     = 0;
+    prior_epoch           = '0;
     wbank_canc_bypass     = '0;
     qrd_canc_wr_en        = 1'b0;
     qrd_canc_wr_beam      = '0;
@@ -871,7 +909,9 @@ module tb_canc_env
           // A write alone changes nothing. An adapt reset or an auxiliary switch zeroes and takes
           // it, and a calibration or mask restart takes it and keeps the weights.
           written_sel[user] = ($urandom_range(2) == 0) ? '1 : N_AUX'($urandom());
-          case ($urandom_range(2))
+          case ($urandom_range(
+              2
+          ))
             0: begin
               zero_now(user);
               solve_sel[user] = written_sel[user];
@@ -900,9 +940,14 @@ module tb_canc_env
     wait_post_done(0);
     wbank_canc_bypass = '0;
     rst_n = 1'b0;
+    comb_canc_epoch = '0;
+    comb_canc_switch = '0;
     wait_cycles(3);
     if (canc_qrd_flip != '0 || canc_wbank_sat != '0) begin
       fail("flip or saturation pulse during reset");
+    end
+    if (canc_sfb_epoch != '0 || canc_sfb_switch !== '0) begin
+      fail("epoch or switch flag not cleared by reset");
     end
     reset_reference();
     solve_sel   = '1;
@@ -946,8 +991,15 @@ module tb_canc_env
     if (!latency_known || compare_count < 1000) begin
       fail($sformatf("only %0d cycles compared", compare_count));
     end
+    if (switch_count == 0 || switch_keep_count == 0) begin
+      fail($sformatf(
+           "only %0d switch frames, %0d keeping the epoch number", switch_count, switch_keep_count
+           ));
+    end
     $display("[%s] %0d cycles compared, %0d clipped samples, %0d flips, %0d split lanes", NAME,
              compare_count, clip_count, flip_count, split_count);
+    $display("[%s] %0d switch frames carried, %0d keeping the epoch number", NAME, switch_count,
+             switch_keep_count);
     $display("[%s] %0d zeros applied, %0d zero wins, %0d errors", NAME, zero_count, zero_win_count,
              errors);
     $display("[%s] %0d frame-aligned zero requests, %0d at a frame start, %0d met by a post", NAME,

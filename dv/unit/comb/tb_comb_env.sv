@@ -29,6 +29,8 @@ module tb_comb_env
     OP_PAIR,
     OP_SPLIT,
     OP_WRONG_GEN,
+    OP_SAME_EPOCH,
+    OP_NEAR,
     OP_RESYNC,
     OP_COUNT
   } op_e;
@@ -36,6 +38,7 @@ module tb_comb_env
   typedef struct {
     dln_side_t                         side;
     logic [N_USER-1:0][EPOCH_W-1:0]    epoch;
+    logic [N_USER-1:0]                 switch_flag;
     dln_cpx_t [N_BEAM-1:0][N_LANE-1:0] beam;
     logic [N_BEAM-1:0][N_LANE-1:0]     clip;
     logic                              aux_switch;
@@ -59,6 +62,7 @@ module tb_comb_env
   logic      [N_BEAM-1:0][ N_LANE-1:0]             comb_canc_sat;
   dln_side_t                                       comb_canc_side;
   logic      [N_USER-1:0][EPOCH_W-1:0]             comb_canc_epoch;
+  logic      [N_USER-1:0]                          comb_canc_switch;
   logic      [ N_AUX-1:0]                          comb_snap_aux_changed;
 
   dln_comb #(
@@ -83,6 +87,7 @@ module tb_comb_env
       .comb_canc_sat         (comb_canc_sat),
       .comb_canc_side        (comb_canc_side),
       .comb_canc_epoch       (comb_canc_epoch),
+      .comb_canc_switch      (comb_canc_switch),
       .comb_snap_aux_changed (comb_snap_aux_changed)
   );
 
@@ -92,7 +97,11 @@ module tb_comb_env
   // Reference state
   logic [N_TARGET-1:0] ref_bank;
   logic [N_USER-1:0][EPOCH_W-1:0] ref_epoch;
+  logic [N_USER-1:0] ref_switch;
   expect_t expect_q[HIST];
+
+  // Beams each posted commit switches, by generation and frame tag
+  logic [N_USER-1:0] switch_plan[logic [GEN_W+TIME_W-1:0]];
   longint unsigned cycle;
   longint unsigned mark_cycle;
   longint unsigned mark_seen_cycle;
@@ -108,6 +117,9 @@ module tb_comb_env
   int unsigned compare_count;
   int unsigned aux_switch_count;
   int unsigned aux_partial_count;
+  int unsigned switch_count;
+  int unsigned keep_own_count;
+  int unsigned keep_aux_count;
 
   // Stimulus state shared with the scenario
   logic [GEN_W-1:0] gen;
@@ -225,6 +237,7 @@ module tb_comb_env
   // Reference step for the input cycle that ends at this edge
   task automatic reference_step();
     logic [N_TARGET-1:0] hit;
+    logic [GEN_W+TIME_W-1:0] frame_key;
     expect_t ex;
     logic clip;
     int unsigned target;
@@ -242,16 +255,30 @@ module tb_comb_env
         apply_due[i]  = cycle;
       end
     end
+
+    // Take the switch flags of a new frame from the commits posted for it
+    if (afb_comb_side.slot == 0) begin
+      frame_key  = {afb_comb_side.gen, afb_comb_side.tag};
+      ref_switch = '0;
+      if (switch_plan.exists(frame_key)) begin
+        ref_switch = switch_plan[frame_key];
+        switch_plan.delete(frame_key);
+      end
+    end
+
     for (int unsigned u = 0; u < N_USER; u++) begin
       if (hit[u]) begin
+        keep_own_count += (wbank_comb_pend[u].epoch == ref_epoch[u]);
         ref_epoch[u] = wbank_comb_pend[u].epoch;
       end else if (hit[AUX_SET]) begin
+        keep_aux_count += (wbank_comb_pend[AUX_SET].epoch == ref_epoch[u]);
         ref_epoch[u] = wbank_comb_pend[AUX_SET].epoch;
       end
     end
 
     ex.side        = afb_comb_side;
     ex.epoch       = ref_epoch;
+    ex.switch_flag = ref_switch;
     ex.aux_switch  = hit[AUX_SET];
     ex.aux_changed = hit[AUX_SET] ? wbank_comb_aux_changed : '0;
     for (int unsigned b = 0; b < N_BEAM; b++) begin
@@ -296,6 +323,18 @@ module tb_comb_env
     end
     if (comb_canc_epoch != ex.epoch) begin
       fail($sformatf("epochs %h, expected %h (tag %h)", comb_canc_epoch, ex.epoch, ex.side.tag));
+    end
+    if (comb_canc_switch !== ex.switch_flag) begin
+      fail($sformatf(
+           "switch flags %b, expected %b (tag %h slot %0d)",
+           comb_canc_switch,
+           ex.switch_flag,
+           ex.side.tag,
+           ex.side.slot
+           ));
+    end
+    if (ex.side.slot == 0) begin
+      switch_count += $countones(ex.switch_flag);
     end
     if (comb_snap_aux_changed !== ex.aux_changed) begin
       fail($sformatf(
@@ -442,6 +481,17 @@ module tb_comb_env
     end
   endtask
 
+  // Record the beams a commit switches: its own beams, or every beam with the auxiliary set
+  function automatic void plan_switch(input logic [N_TARGET-1:0] targets,
+                                      input logic [TIME_W-1:0] time_at);
+    logic [N_USER-1:0] beams;
+    beams = targets[AUX_SET] ? '1 : targets[N_USER-1:0];
+    if (switch_plan.exists({gen, time_at})) begin
+      beams = beams | switch_plan[{gen, time_at}];
+    end
+    switch_plan[{gen, time_at}] = beams;
+  endfunction
+
   // Post a pending commit and retire it once it is reported
   task automatic commit(input logic [N_TARGET-1:0] targets, input logic [TIME_W-1:0] time_at,
                         input logic [EPOCH_W-1:0] epoch_user, input logic [EPOCH_W-1:0] epoch_aux);
@@ -457,6 +507,7 @@ module tb_comb_env
         default: wbank_comb_aux_changed = N_AUX'($urandom());
       endcase
     end
+    plan_switch(targets, time_at);
     for (int unsigned i = 0; i < N_TARGET; i++) begin
       start_count[i] = applied_count[i];
       if (targets[i]) begin
@@ -517,6 +568,10 @@ module tb_comb_env
     compare_count          = 0;
     aux_switch_count       = 0;
     aux_partial_count      = 0;
+    switch_count           = 0;
+    keep_own_count         = 0;
+    keep_aux_count         = 0;
+    ref_switch             = '0;
     wbank_comb_aux_changed = '1;
     ref_bank               = '0;
     ref_epoch              = '0;
@@ -602,6 +657,42 @@ module tb_comb_env
           targets[user] = 1'b1;
           commit(targets, ahead(1), epoch, epoch);
         end
+        OP_SAME_EPOCH: begin
+          // New weights under the epoch number the beam already carries
+          target  = ($urandom_range(2) == 0) ? AUX_SET : user;
+          time_at = ahead(1 + $urandom_range(3));
+          epoch   = ref_epoch[user];
+          note(verbose, $sformatf(
+               "round %0d: target %0d at %h, keeping epoch %0d of user %0d",
+               round,
+               target,
+               time_at,
+               epoch,
+               user
+               ));
+          load_shadow(target);
+          targets = '0;
+          targets[target] = 1'b1;
+          commit(targets, time_at, epoch, epoch);
+        end
+        OP_NEAR: begin
+          // Auxiliary set and beam switch a few frames apart under one epoch number
+          target = $urandom_range(1) ? AUX_SET : user;
+          note(verbose, $sformatf(
+               "round %0d: target %0d then %0d within a few frames, epoch %0d",
+               round,
+               target,
+               (target == AUX_SET) ? user : AUX_SET,
+               epoch
+               ));
+          for (int unsigned step = 0; step < 2; step++) begin
+            load_shadow(target);
+            targets = '0;
+            targets[target] = 1'b1;
+            commit(targets, ahead(1 + $urandom_range(2)), epoch, epoch);
+            target = (target == AUX_SET) ? user : AUX_SET;
+          end
+        end
         default: begin
           // Re-sync with an old-generation commit whose tag recurs on the new timeline
           time_at = ahead(8);
@@ -632,11 +723,13 @@ module tb_comb_env
     rst_n = 1'b0;
     wait_cycles(3);
     if (comb_wbank_bank != '0 || comb_canc_epoch != '0 || comb_wbank_applied != '0 ||
-        comb_snap_aux_changed !== '0) begin
-      fail("bank, epoch, applied or auxiliary switch not cleared by reset");
+        comb_snap_aux_changed !== '0 || comb_canc_switch !== '0) begin
+      fail("bank, epoch, applied, auxiliary switch or switch flag not cleared by reset");
     end
-    ref_bank      = '0;
-    ref_epoch     = '0;
+    ref_bank   = '0;
+    ref_epoch  = '0;
+    ref_switch = '0;
+    switch_plan.delete();
     latency_known = 1'b0;
     mark_sent     = 1'b0;
     for (int unsigned i = 0; i < N_TARGET; i++) begin
@@ -669,10 +762,22 @@ module tb_comb_env
     if (aux_partial_count == 0) begin
       fail("no auxiliary switch with a partial change mask");
     end
+    if (keep_own_count == 0 || keep_aux_count == 0) begin
+      fail($sformatf(
+           "only %0d own and %0d auxiliary switches kept the epoch number",
+           keep_own_count,
+           keep_aux_count
+           ));
+    end
+    if (switch_plan.num() != 0) begin
+      fail($sformatf("%0d planned switch frames never reached the inputs", switch_plan.num()));
+    end
     $display("[%s] %0d cycles compared, %0d clipped and %0d unclipped samples, %0d errors", NAME,
              compare_count, clip_count, plain_count, errors);
     $display("[%s] %0d auxiliary switches checked, %0d with a partial change mask", NAME,
              aux_switch_count, aux_partial_count);
+    $display("[%s] %0d beam switch flags checked, %0d own and %0d auxiliary kept the epoch", NAME,
+             switch_count, keep_own_count, keep_aux_count);
     errors_o = errors;
     done_o   = 1'b1;
   end
