@@ -12,6 +12,7 @@ module dln_sfb
     input dln_cpx_t  [N_USER-1:0][ N_LANE-1:0] canc_sfb_data,
     input dln_side_t                           canc_sfb_side,
     input logic      [N_USER-1:0][EPOCH_W-1:0] canc_sfb_epoch,
+    input logic      [N_USER-1:0]              canc_sfb_switch,
 
     output logic [N_USER-1:0]                  m_axis_beam_tvalid,
     input  logic [N_USER-1:0]                  m_axis_beam_tready,
@@ -31,10 +32,10 @@ module dln_sfb
   dln_sfb_hist_t                  hist_q         [HIST_LEN];
   logic                           decide_q;
   dln_sfb_hist_t                  block_frame;
+  dln_sfb_hist_t                  prior_frame;
   logic                           considered;
-  logic                           before_ok;
   logic                           after_ok;
-  logic                           start;
+  logic                           first;
   logic                           ended;
   logic                           deliver;
   logic           [   TAG_LO_W:0] tag_lo_p1;
@@ -91,22 +92,21 @@ module dln_sfb
 
   // Classify the block of the frame 15 frames before the newest
   assign block_frame = hist_q[BLOCK_FRAME];
+  assign prior_frame = hist_q[PRIOR_FRAME];
   assign considered  = block_frame.valid & block_frame.complete;
 
   always_comb begin
-    before_ok = 1'b1;
-    after_ok  = 1'b1;
+    after_ok = 1'b1;
     for (int unsigned i = NEWEST; i < BLOCK_FRAME; i++) begin
       after_ok &= hist_q[i].complete & (hist_q[i].gen == block_frame.gen);
     end
-    for (int unsigned i = BLOCK_FRAME + 1; i <= OLDEST; i++) begin
-      before_ok &= hist_q[i].complete & (hist_q[i].gen == block_frame.gen);
-    end
   end
 
-  assign start   = considered & ~before_ok;
-  assign ended   = considered & before_ok & ~after_ok;
-  assign deliver = considered & before_ok & after_ok;
+  assign ended = considered & ~after_ok;
+  assign deliver = considered & after_ok;
+
+  // Mark a block that follows no considered frame of its generation
+  assign first = ~(prior_frame.valid & prior_frame.complete) | (prior_frame.gen != block_frame.gen);
 
   // Subtract 240 from the newest frame tag in two halves of at most 32 bits
   always_ff @(posedge clk_i) begin
@@ -132,9 +132,10 @@ module dln_sfb
         .in_data_i      (canc_sfb_data[beam]),
         .in_pos_i       (in_pos),
         .in_epoch_i     (canc_sfb_epoch[beam]),
+        .in_switch_i    (canc_sfb_switch[beam]),
         .push_i         (push),
         .decide_i       (decide_q),
-        .start_i        (start),
+        .first_i        (first),
         .ended_i        (ended),
         .deliver_i      (deliver),
         .tag_hi_i       (tag_blk_q),

@@ -10,10 +10,11 @@ module dln_sfb_chan
     input dln_cpx_t     [ N_LANE-1:0] in_data_i,
     input dln_sfb_pos_t               in_pos_i,
     input logic         [EPOCH_W-1:0] in_epoch_i,
+    input logic                       in_switch_i,
 
     input logic                push_i,
     input logic                decide_i,
-    input logic                start_i,
+    input logic                first_i,
     input logic                ended_i,
     input logic                deliver_i,
     input logic [TAG_HI_W-1:0] tag_hi_i,
@@ -31,26 +32,28 @@ module dln_sfb_chan
   // sample leaves the overlap-add FFT_LAT + OLA_LAT cycles after that frame starts
   localparam int unsigned ADMIT_DLY = FFT_LAT + OLA_LAT - HOP;
 
-  dln_sfb_fft_t      [   N_LANE-1:0] fft_data;
-  dln_sfb_pos_t                      fft_pos;
-  dln_cpx_t                          ola_data;
-  logic              [   SLOT_W-1:0] ola_slot;
-  logic              [  EPOCH_W-1:0] epoch_q        [TAP_GRP];
-  logic                              trans;
-  dln_sfb_decision_t                 decision;
-  dln_sfb_decision_t [ADMIT_DLY-1:0] decision_dly_q;
-  dln_sfb_decision_t                 decision_out;
-  logic              [ TAG_HI_W-1:0] held_tag_hi_q;
-  logic              [  EPOCH_W-1:0] held_epoch_q;
-  logic                              held_trans_q;
-  logic                              room;
-  logic                              admit;
-  logic                              drop;
-  dln_sfb_blk_t                      admit_blk;
-  logic                              disc_pend_q;
-  logic                              drop_q;
-  logic                              write_q;
-  logic                              beat_valid;
+  dln_sfb_fft_t      [     N_LANE-1:0] fft_data;
+  dln_sfb_pos_t                        fft_pos;
+  dln_cpx_t                            ola_data;
+  logic              [     SLOT_W-1:0] ola_slot;
+  logic              [    EPOCH_W-1:0] epoch_q        [TAP_GRP];
+  logic              [BLOCK_FRAME-1:0] switch_q;
+  logic                                trans;
+  dln_sfb_decision_t                   decision;
+  dln_sfb_decision_t [  ADMIT_DLY-1:0] decision_dly_q;
+  dln_sfb_decision_t                   decision_out;
+  logic              [   TAG_HI_W-1:0] held_tag_hi_q;
+  logic              [    EPOCH_W-1:0] held_epoch_q;
+  logic                                held_trans_q;
+  logic                                held_first_q;
+  logic                                room;
+  logic                                admit;
+  logic                                drop;
+  dln_sfb_blk_t                        admit_blk;
+  logic                                disc_pend_q;
+  logic                                drop_q;
+  logic                                write_q;
+  logic                                beat_valid;
 
   // Inverse FFT
   dln_ifft32 u_ifft (
@@ -72,31 +75,28 @@ module dln_sfb_chan
       .out_slot_o(ola_slot)
   );
 
-  // Shift the frame epoch into the block history, newest first
+  // Shift the frame epoch and switch into the block history, newest first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < TAP_GRP; i++) begin
         epoch_q[i] <= '0;
       end
+      switch_q <= '0;
     end else if (push_i) begin
       epoch_q[0] <= in_epoch_i;
       for (int unsigned i = 1; i < TAP_GRP; i++) begin
         epoch_q[i] <= epoch_q[i-1];
       end
+      switch_q <= {switch_q[BLOCK_FRAME-2:0], in_switch_i};
     end
   end
 
-  // Flag a block whose frames span two epochs
-  always_comb begin
-    trans = 1'b0;
-    for (int unsigned i = 0; i < BLOCK_FRAME; i++) begin
-      trans |= (epoch_q[i] != epoch_q[BLOCK_FRAME]);
-    end
-  end
+  // Flag a block whose newer frames include a switch. The flags are compared rather than
+  // the epochs, because a switch can keep the epoch number.
+  assign trans = |switch_q;
 
   // Carry every decision to the cycle that writes its block's first sample
-  assign decision.start   = decide_i & start_i;
-  assign decision.ended   = decide_i & ended_i;
+  assign decision.ended = decide_i & ended_i;
   assign decision.deliver = decide_i & deliver_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,10 +116,12 @@ module dln_sfb_chan
       held_tag_hi_q <= '0;
       held_epoch_q  <= '0;
       held_trans_q  <= 1'b0;
+      held_first_q  <= 1'b0;
     end else if (decision.deliver) begin
       held_tag_hi_q <= tag_hi_i;
       held_epoch_q  <= epoch_q[BLOCK_FRAME];
       held_trans_q  <= trans;
+      held_first_q  <= first_i;
     end
   end
 
@@ -130,13 +132,13 @@ module dln_sfb_chan
   assign admit_blk.tag_hi = held_tag_hi_q;
   assign admit_blk.epoch = held_epoch_q;
   assign admit_blk.trans = held_trans_q;
-  assign admit_blk.disc = disc_pend_q;
+  assign admit_blk.disc = disc_pend_q | held_first_q;
 
-  // Flag the next delivered block after a drop or a timeline start
+  // Flag the next delivered block after a drop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       disc_pend_q <= 1'b1;
-    end else if (decision_out.start | drop) begin
+    end else if (drop) begin
       disc_pend_q <= 1'b1;
     end else if (admit) begin
       disc_pend_q <= 1'b0;

@@ -56,10 +56,10 @@ package dln_sfb_pkg;
   localparam int unsigned SKID_BLOCKS = SKID_DEPTH / HOP;
   localparam int unsigned SKID_ADDR_W = $clog2(SKID_DEPTH);
   localparam int unsigned SKID_BLK_W = $clog2(SKID_BLOCKS);
-  localparam int unsigned HIST_LEN = 2 * TAP_GRP - 1;
+  localparam int unsigned HIST_LEN = TAP_GRP + 1;
   localparam int unsigned NEWEST = 0;
-  localparam int unsigned OLDEST = HIST_LEN - 1;
   localparam int unsigned BLOCK_FRAME = TAP_GRP - 1;
+  localparam int unsigned PRIOR_FRAME = TAP_GRP;
   localparam int unsigned TAG_HI_W = TIME_W - SLOT_W;
 
   // Inverse FFT sample
@@ -89,7 +89,6 @@ package dln_sfb_pkg;
 
   // Delivery decision of one block, each flag qualified by the decision strobe
   typedef struct packed {
-    logic start;
     logic ended;
     logic deliver;
   } dln_sfb_decision_t;

@@ -103,6 +103,7 @@ class Scenario:
         self.mode_at[frame] = mode
 
     def set_epoch(self, frame, beam, epoch):
+        """Commit that switches the beam at frame, even to the epoch number it carries."""
         self.epoch_at.setdefault(frame, {})[beam] = epoch
 
 
@@ -150,6 +151,7 @@ def build(rng):
     sc.mode(first + 322, READY)
     for beam in range(N_USER):
         sc.set_epoch(first + 60 + 12 * beam, beam, 1 + beam)
+        sc.set_epoch(first + 110 + 8 * beam, beam, 1 + beam)
         sc.set_epoch(first + 250, beam, 20 + beam)
     timelines = [(first, signals[0])]
 
@@ -194,6 +196,7 @@ def build(rng):
         for beam, value in sc.epoch_at.get(index, {}).items():
             epoch[beam] = value
         frame["epoch"] = list(epoch)
+        frame["switch"] = [beam in sc.epoch_at.get(index, {}) for beam in range(N_USER)]
         frame["start"] = len(cycles)
         for slot in range(frame["length"]):
             cycles.append(dict(frame=index, slot=slot, mode=mode, rst=False))
@@ -204,42 +207,52 @@ def build(rng):
         cycles[cycle]["rst"] = True
     reset_cycles = (start + 10, sc.frames[reset_frame + 1]["start"])
 
+    # First frame of the run each frame belongs to, a timeline or its part after the reset
     for number, (first, _) in enumerate(timelines):
         for i in range(tl_len[number]):
             sc.frames[first + i]["timeline"] = number
             sc.frames[first + i]["offset"] = i * HOP
+            after_reset = first <= reset_frame < first + i
+            sc.frames[first + i]["run_first"] = reset_frame + 1 if after_reset else first
     return sc, cycles, timelines, reset_cycles
 
 
 def analysis(sc, h):
-    """Subband samples from the float analysis formula, on the stream in arrival order."""
-    stream = np.concatenate([f["samples"] for f in sc.frames], axis=1)
-    stream = np.concatenate([np.zeros((N_USER, TAPS), dtype=complex), stream], axis=1)
+    """Subband samples from the float analysis formula, on the stream in arrival order.
+
+    The samples before a frame cut short read as zero, as the analysis bank reads the samples
+    before the SYNC_TIME of a timeline (Filter banks).
+    """
     k = np.arange(N_SUB)[:, None]
     n = np.arange(TAPS)[None, :]
     kernel = h[None, :] * W ** (k * n)
-    position = TAPS
+    past = np.zeros((N_USER, TAPS), dtype=complex)
+    cut_before = False
     for frame in sc.frames:
-        end = position + HOP - 1
-        window = stream[:, end - np.arange(TAPS)]
+        if cut_before:
+            past = np.zeros((N_USER, TAPS), dtype=complex)
+        past = np.concatenate([past, frame["samples"]], axis=1)[:, -TAPS:]
+        end = HOP - 1 + TAPS - frame["length"]
+        window = np.concatenate([past, np.zeros((N_USER, HOP), dtype=complex)], axis=1)
+        window = window[:, end - np.arange(TAPS)]
         t_m = frame["tag"] + HOP - 1
         rot = W ** (-(np.arange(N_SUB) * (t_m % N_SUB)))
         x = G_A * rot[None, :] * (window @ kernel.T)
         y = np.round(x.real).clip(-32768, 32767) + 1j * np.round(x.imag).clip(-32768, 32767)
         frame["subbands"] = y
-        position += frame["length"]
+        cut_before = frame["length"] < HOP
 
 
 def classify(sc, cycles):
-    """Delivery decisions: one history entry per frame end, block frame in the middle."""
-    blank = dict(complete=False, valid=False, gen=0, frame=None, epoch=[0] * N_USER)
-    hist = [blank] * 31
+    """Delivery decisions: one history entry per frame end, the block frame 15 entries back."""
+    blank = dict(complete=False, valid=False, gen=0, frame=None)
+    hist = [blank] * 16
     frame_open = False
     decisions = []
     pending = None
     for number, cycle in enumerate(cycles):
         if cycle["rst"]:
-            hist = [blank] * 31
+            hist = [blank] * 16
             frame_open = False
             pending = None
             continue
@@ -250,7 +263,7 @@ def classify(sc, cycles):
         slot = cycle["slot"]
         if slot == HOP - 1 or (slot == 0 and frame_open):
             entry = dict(complete=(slot == HOP - 1 and frame_open), valid=frame["valid"],
-                         gen=frame["gen"], frame=cycle["frame"], epoch=frame["epoch"])
+                         gen=frame["gen"], frame=cycle["frame"])
             hist = [entry] + hist[:-1]
             pending = list(hist)
         if slot == 0:
@@ -263,25 +276,43 @@ def classify(sc, cycles):
     decisions = [(number + OUTCOME_DELAY, window) for number, window in decisions
                  if not any(number < r <= number + OUTCOME_DELAY for r in reset_at)]
 
+    # Switches by beam, timeline and tag
+    switches = {}
+    for frame in sc.frames:
+        for beam in range(N_USER):
+            if frame["switch"][beam]:
+                switches.setdefault((beam, frame["timeline"]), []).append(
+                    (frame["tag"], frame["epoch"][beam]))
+
+    # Frames F + 16 to F + 240 decide the block, and its own frames F to F + 240 only
     blocks = []
     for decide_cycle, window in decisions:
         block = window[15]
         if not (block["valid"] and block["complete"]):
             continue
-        def same(entry):
-            return entry["complete"] and entry["gen"] == block["gen"]
-        if not all(same(e) for e in window[16:]):
-            cls = 1
-        elif not all(same(e) for e in window[:15]):
-            cls = 2
-        else:
-            cls = 3
+        later_ok = all(e["complete"] and e["gen"] == block["gen"] for e in window[:15])
+        cls = 3 if later_ok else 2
+        frame = sc.frames[block["frame"]]
+        tag = frame["tag"]
+        epochs = [frame["epoch"][b] for b in range(N_USER)]
+
+        # TRANS for a switch at frame T with T - 240 <= F < T
+        trans = []
+        keep = []
+        for b in range(N_USER):
+            hits = [(t, e) for t, e in switches.get((b, frame["timeline"]), [])
+                    if tag < t <= tag + 240]
+            trans.append(int(bool(hits)))
+            keep.append(int(bool(hits) and all(e == epochs[b] for _, e in hits)))
+
+        # Position among the first 15 blocks of the run
+        lead = -1
+        if frame["timeline"] is not None:
+            position = block["frame"] - frame["run_first"]
+            lead = position if 0 <= position < 15 else -1
         frames = [e["frame"] for e in window[:16]]
-        epochs = [block["epoch"][b] for b in range(N_USER)]
-        trans = [int(any(e["epoch"][b] != block["epoch"][b] for e in window[:15]))
-                 for b in range(N_USER)]
         blocks.append(dict(cls=cls, frame=block["frame"], frames=frames, decide=decide_cycle,
-                           epoch=epochs, trans=trans))
+                           epoch=epochs, trans=trans, keep=keep, lead=lead))
     return blocks
 
 
@@ -313,7 +344,7 @@ def write_stimulus(out, n_user):
     blocks = classify(sc, cycles)
 
     # Stimulus, one line per cycle
-    digits = -(-(STIM_BITS + N_USER * (8 + 2 * 32)) // 4)
+    digits = -(-(STIM_BITS + N_USER * (8 + 1 + 2 * 32)) // 4)
     with open(out / "stim.hex", "w") as f:
         for cycle in cycles:
             frame = sc.frames[cycle["frame"]]
@@ -326,6 +357,8 @@ def write_stimulus(out, n_user):
             word = (word << 4) | slot
             for beam in reversed(range(N_USER)):
                 word = (word << 8) | frame["epoch"][beam]
+            for beam in reversed(range(N_USER)):
+                word = (word << 1) | int(frame["switch"][beam])
             for beam in reversed(range(N_USER)):
                 for lane in (1, 0):
                     value = frame["subbands"][beam, lane * 16 + bitrev4(slot)]
@@ -347,8 +380,6 @@ def write_stimulus(out, n_user):
     expect = {b: [] for b in range(N_USER)}
     with open(out / "blocks.txt", "w") as f:
         for block in blocks:
-            if block["cls"] < 2:
-                continue
             frame = sc.frames[block["frame"]]
             newest = sc.frames[block["frames"][0]]
             segment = 2 * frame["gen"] + int(block["decide"] >= reset_cycles[0])
@@ -357,9 +388,9 @@ def write_stimulus(out, n_user):
                 seg_start = max(seg_start, reset_cycles[1])
             latency_ok = int(ready_run[newest["start"] + 48] <= seg_start)
             fields = [f"{frame['tag']:016x}", block["cls"], segment, countable, block["decide"],
-                      newest["start"], latency_ok]
+                      newest["start"], latency_ok, block["lead"]]
             for beam in range(N_USER):
-                fields += [block["epoch"][beam], block["trans"][beam]]
+                fields += [block["epoch"][beam], block["trans"][beam], block["keep"][beam]]
             f.write(" ".join(str(v) for v in fields) + "\n")
             countable += 1
             if block["cls"] == 3:
@@ -367,7 +398,7 @@ def write_stimulus(out, n_user):
                 first, signal = timelines[frame["timeline"]]
                 x = signal[:, frame["offset"]:frame["offset"] + HOP]
                 for beam in range(N_USER):
-                    expect[beam].append((frame["tag"], y[beam], x[beam]))
+                    expect[beam].append((frame["tag"], y[beam], x[beam], block["lead"] >= 0))
 
     # Expected samples for the data check
     arrays = {}
@@ -375,6 +406,7 @@ def write_stimulus(out, n_user):
         arrays[f"tag{beam}"] = np.array([e[0] for e in expect[beam]], dtype=np.uint64)
         arrays[f"model{beam}"] = np.array([e[1] for e in expect[beam]])
         arrays[f"input{beam}"] = np.array([e[2] for e in expect[beam]])
+        arrays[f"lead{beam}"] = np.array([e[3] for e in expect[beam]], dtype=bool)
         kinds = {beam_signals(number)[beam] for number in range(len(timelines))}
         names = sorted(SIGNAL_NAMES[kind] for kind in kinds)
         arrays[f"signal{beam}"] = np.array(", ".join(names))
@@ -387,8 +419,11 @@ def write_stimulus(out, n_user):
         f.write(f"{len(cycles)} {countable} {reset_cycles[0]} {reset_cycles[1]} "
                 f"{stall[0]} {first_random} {N_USER}\n")
     counts = np.bincount([b["cls"] for b in blocks], minlength=4)
-    print(f"prep: blocks starting a timeline {counts[1]}, ending {counts[2]}, "
-          f"deliverable {counts[3]}")
+    lead = sum(1 for b in blocks if b["cls"] == 3 and b["lead"] >= 0)
+    keep = sum(1 for b in blocks if b["cls"] == 3 and b["keep"][0])
+    print(f"prep: blocks ending a timeline {counts[2]}, deliverable {counts[3]}, "
+          f"{lead} of them leading a run, {keep} with TRANS on beam 0 from a switch that "
+          f"keeps the epoch")
     print(f"prep: wrote stim.hex, blocks.txt, expect.npz and params.txt to {out}")
 
 

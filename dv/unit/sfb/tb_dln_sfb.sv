@@ -8,7 +8,7 @@ module tb_dln_sfb
 );
 
   localparam int unsigned STIM_W = 1 + 2 + 1 + GEN_W + TIME_W + SLOT_W
-                                   + N_USER * EPOCH_W + N_USER * N_LANE * BEAM_DATA_W;
+                                   + N_USER * (EPOCH_W + 1) + N_USER * N_LANE * BEAM_DATA_W;
   localparam int unsigned MAX_CYCLES = 40000;
   localparam int unsigned DRAIN_CYCLES = 600;
   localparam int unsigned MAX_LATENCY = 60;
@@ -30,6 +30,7 @@ module tb_dln_sfb
     logic [TIME_W-1:0]                              tag;
     logic [SLOT_W-1:0]                              slot;
     logic [N_USER-1:0][EPOCH_W-1:0]                 epoch;
+    logic [N_USER-1:0]                              switched;
     logic [N_USER-1:0][N_LANE-1:0][BEAM_DATA_W-1:0] data;
   } stim_t;
 
@@ -39,6 +40,7 @@ module tb_dln_sfb
   dln_cpx_t [N_USER-1:0][N_LANE-1:0] canc_sfb_data;
   dln_side_t canc_sfb_side;
   logic [N_USER-1:0][EPOCH_W-1:0] canc_sfb_epoch;
+  logic [N_USER-1:0] canc_sfb_switch;
   logic [N_USER-1:0] m_axis_beam_tvalid;
   logic [N_USER-1:0] m_axis_beam_tready;
   logic [N_USER-1:0][BEAM_DATA_W-1:0] m_axis_beam_tdata;
@@ -65,11 +67,16 @@ module tb_dln_sfb
   int exp_decide[longint unsigned];
   int exp_newest[longint unsigned];
   bit exp_timed[longint unsigned];
+  int exp_lead[longint unsigned];
   int exp_epoch[N_USER][longint unsigned];
   bit exp_trans[N_USER][longint unsigned];
+  bit exp_keep[N_USER][longint unsigned];
   int countable_pre;
   int countable_post;
   int ended_before_random;
+  int lead_expected;
+  int first_expected;
+  int keep_expected[N_USER];
 
   // Per-beam scoreboard state
   bit in_block[N_USER];
@@ -85,6 +92,9 @@ module tb_dln_sfb
   int drops_early[N_USER];
   int drops_stall[N_USER];
   int trans_seen[N_USER];
+  int keep_seen[N_USER];
+  int lead_seen[N_USER];
+  int first_seen[N_USER];
   bit held_q[N_USER];
   logic [BEAM_DATA_W-1:0] held_data[N_USER];
   logic [BEAM_USER_W-1:0] held_user[N_USER];
@@ -102,6 +112,7 @@ module tb_dln_sfb
       .canc_sfb_data     (canc_sfb_data),
       .canc_sfb_side     (canc_sfb_side),
       .canc_sfb_epoch    (canc_sfb_epoch),
+      .canc_sfb_switch   (canc_sfb_switch),
       .m_axis_beam_tvalid(m_axis_beam_tvalid),
       .m_axis_beam_tready(m_axis_beam_tready),
       .m_axis_beam_tdata (m_axis_beam_tdata),
@@ -127,8 +138,8 @@ module tb_dln_sfb
     int fd;
     int count;
     longint unsigned tag;
-    int cls, segment, index, decide, newest, timed;
-    int epoch, trans;
+    int cls, segment, index, decide, newest, timed, lead;
+    int epoch, trans, keep;
     int stim_users;
     fd = $fopen("params.txt", "r");
     if (fd == 0) $fatal(1, "params.txt missing: run prep.py first");
@@ -153,26 +164,37 @@ module tb_dln_sfb
     fd = $fopen("blocks.txt", "r");
     if (fd == 0) $fatal(1, "blocks.txt missing");
     while ($fscanf(
-        fd, "%h %d %d %d %d %d %d", tag, cls, segment, index, decide, newest, timed
-    ) == 7) begin
+        fd, "%h %d %d %d %d %d %d %d", tag, cls, segment, index, decide, newest, timed, lead
+    ) == 8) begin
       exp_cls[tag]     = cls;
       exp_segment[tag] = segment;
       exp_index[tag]   = index;
       exp_decide[tag]  = decide;
       exp_newest[tag]  = newest;
       exp_timed[tag]   = (timed != 0);
+      exp_lead[tag]    = lead;
       for (int beam = 0; beam < N_USER; beam++) begin
-        void'($fscanf(fd, "%d %d", epoch, trans));
+        void'($fscanf(fd, "%d %d %d", epoch, trans, keep));
         exp_epoch[beam][tag] = epoch;
         exp_trans[beam][tag] = (trans != 0);
+        exp_keep[beam][tag]  = (keep != 0);
+        if (cls == 3 && timed != 0 && keep != 0) keep_expected[beam]++;
       end
       if (decide < reset_start) countable_pre++;
       else if (decide >= reset_end) countable_post++;
       if (cls == 2 && decide < first_random) ended_before_random++;
+
+      // Leading blocks of a timeline or of the run after the reset, with the sink ready
+      if (cls == 3 && timed != 0 && lead >= 0) begin
+        lead_expected++;
+        if (lead == 0) first_expected++;
+      end
     end
     $fclose(fd);
     $display("tb: %0d beams, %0d cycles, %0d countable blocks (%0d before the reset, %0d after)",
              N_USER, n_cycles, n_countable, countable_pre, countable_post);
+    $display("tb: %0d leading blocks to deliver with the sink ready, %0d of them first",
+             lead_expected, first_expected);
   endtask
 
   // Drive the frame stream and the sinks on the falling edge
@@ -192,6 +214,7 @@ module tb_dln_sfb
     canc_sfb_side.tag   = stim.tag;
     canc_sfb_side.slot  = stim.slot;
     canc_sfb_epoch      = stim.epoch;
+    canc_sfb_switch     = stim.switched;
     canc_sfb_data       = stim.data;
     for (int beam = 0; beam < N_USER; beam++) begin
       case (stim.mode)
@@ -256,6 +279,11 @@ module tb_dln_sfb
         fail($sformatf("beam %0d: block %h out of order", beam, tag));
       end
       if (user.trans) trans_seen[beam]++;
+      if (user.trans && exp_keep[beam][tag] && exp_timed[tag]) keep_seen[beam]++;
+      if (exp_lead[tag] >= 0 && exp_timed[tag]) begin
+        lead_seen[beam]++;
+        if (exp_lead[tag] == 0 && user.disc) first_seen[beam]++;
+      end
       if (exp_timed[tag]) begin
         latency = cycle - exp_newest[tag];
         lat_count++;
@@ -349,6 +377,34 @@ module tb_dln_sfb
              ));
       end
       if (trans_seen[beam] == 0) fail($sformatf("beam %0d: no transition block delivered", beam));
+      $display("tb: beam %0d leading blocks %0d of %0d, first with DISC %0d of %0d", beam,
+               lead_seen[beam], lead_expected, first_seen[beam], first_expected);
+      $display("tb: beam %0d TRANS after a switch that keeps the epoch %0d of %0d", beam,
+               keep_seen[beam], keep_expected[beam]);
+      if (lead_expected == 0 || lead_seen[beam] != lead_expected) begin
+        fail($sformatf(
+             "beam %0d: %0d leading blocks delivered, %0d expected",
+             beam,
+             lead_seen[beam],
+             lead_expected
+             ));
+      end
+      if (first_expected == 0 || first_seen[beam] != first_expected) begin
+        fail($sformatf(
+             "beam %0d: %0d first blocks delivered with DISC, %0d expected",
+             beam,
+             first_seen[beam],
+             first_expected
+             ));
+      end
+      if (keep_expected[beam] == 0 || keep_seen[beam] != keep_expected[beam]) begin
+        fail($sformatf(
+             "beam %0d: %0d blocks with TRANS after a switch that keeps the epoch, %0d expected",
+             beam,
+             keep_seen[beam],
+             keep_expected[beam]
+             ));
+      end
     end
     $display("tb: latency %0d to %0d cycles from slot 0 of the newest frame over %0d blocks",
              lat_min, lat_max, lat_count);
@@ -374,6 +430,10 @@ module tb_dln_sfb
       drops_early[beam]    = 0;
       drops_stall[beam]    = 0;
       trans_seen[beam]     = 0;
+      keep_seen[beam]      = 0;
+      lead_seen[beam]      = 0;
+      first_seen[beam]     = 0;
+      keep_expected[beam]  = 0;
     end
     load_files();
     beats_fd           = $fopen("beats.txt", "w");
@@ -383,6 +443,7 @@ module tb_dln_sfb
     canc_sfb_side      = '0;
     canc_sfb_data      = '0;
     canc_sfb_epoch     = '0;
+    canc_sfb_switch    = '0;
     m_axis_beam_tready = '0;
     repeat (4) @(negedge clk);
     running = 1'b1;
