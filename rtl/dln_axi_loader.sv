@@ -64,6 +64,8 @@ module dln_axi_loader
   localparam logic [SPAN_W-1:0] AUX_END = SPAN_W'(AUX_BASE) + (SPAN_W'(N_AUX) << REGION_W);
   localparam logic [SPAN_W-1:0] CAL_START = SPAN_W'(CAL_BASE);
   localparam logic [SPAN_W-1:0] CAL_END = SPAN_W'(CAL_BASE) + (SPAN_W'(1'b1) << REGION_W);
+  localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
+  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -99,6 +101,9 @@ module dln_axi_loader
   logic                    w_fire;
   logic                    w_last;
   logic                    b_fire;
+  logic   [    SPAN_W-1:0] size_mask;
+  logic   [    SPAN_W-1:0] len_span;
+  logic                    burst_wraps;
   logic   [    SPAN_W-1:0] burst_first;
   logic   [    SPAN_W-1:0] burst_last;
   logic                    decode_error;
@@ -147,9 +152,23 @@ module dln_axi_loader
   assign w_last        = w_fire && (beat_q == len_q);
   assign b_fire        = s_axi_bvalid && s_axi_bready;
 
-  // Byte span of the accepted burst
-  assign burst_first   = SPAN_W'(addr_q);
-  assign burst_last    = burst_first + ((SPAN_W'(len_q) + SPAN_W'(1'b1)) << size_q) - SPAN_W'(1'b1);
+  // Byte span of the accepted burst, by its type
+  assign size_mask     = ~(SPAN_W'('1) << size_q);
+  assign len_span      = SPAN_W'(len_q) << size_q;
+  assign burst_wraps   = (burst_q == AXI_BURST_WRAP) && (len_q inside {8'd1, 8'd3, 8'd7, 8'd15});
+
+  // A WRAP window is a power of two in bytes, so its offset mask is len_span | size_mask
+  // and no adder is needed. INCR ends len_span past the last byte of its first transfer.
+  always_comb begin
+    burst_first = SPAN_W'(addr_q);
+    burst_last  = SPAN_W'(addr_q) | size_mask;
+    if (burst_wraps) begin
+      burst_first = SPAN_W'(addr_q) & ~(len_span | size_mask);
+      burst_last  = SPAN_W'(addr_q) | len_span | size_mask;
+    end else if (burst_q != AXI_BURST_FIXED) begin
+      burst_last = (SPAN_W'(addr_q) | size_mask) + len_span;
+    end
+  end
 
   // Every byte must lie in one present region span. The auxiliary regions
   // touch the calibration region in the large build, so that span is joined.

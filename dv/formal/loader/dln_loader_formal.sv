@@ -38,6 +38,8 @@ module dln_loader_formal
   localparam int unsigned TGT_CAL = N_USER + 1;
   localparam int unsigned SPAN_W = REGION_W + 1;
   localparam int unsigned LEN_W = 9;
+  localparam int unsigned BYTE_W = AXI_ADDR_W + 1;
+  localparam int unsigned N_PAGE = 1 << (BYTE_W - REGION_W);
   localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_DATA = 3'd1;
   localparam logic [2:0] ST_DRAIN = 3'd2;
@@ -74,14 +76,17 @@ module dln_loader_formal
 
   // Independent view of the burst in flight
   logic [     N_TGT-1:0] aw_targets;
-  logic                  aw_present;
   logic                  aw_form_ok;
+  logic                  aw_outside;
   logic                  outstanding_q;
   logic [  AXI_ID_W-1:0] burst_id_q;
   logic [     N_TGT-1:0] burst_targets_q;
   logic [           7:0] burst_len_q;
   logic [AXI_ADDR_W-1:0] burst_addr_q;
   logic                  burst_refused_q;
+  logic                  burst_outside_q;
+  logic [           2:0] burst_size_q;
+  logic [           1:0] burst_type_q;
   logic                  burst_bad_strobe_q;
   logic [     LEN_W-1:0] beats_q;
   logic                  last_seen_q;
@@ -197,8 +202,51 @@ module dln_loader_formal
     end
   endfunction
 
+  // Present 4 KiB pages of the map, which are whole regions
+  function automatic logic page_present(input int unsigned page);
+    if (page < 8) begin
+      page_present = (page < N_USER);
+    end else if (page < 16) begin
+      page_present = (page - 8 < N_AUX);
+    end else begin
+      page_present = (page == 16);
+    end
+  endfunction
+
+  // Find whether any byte of a burst, by its type, lies on a page that is not present
+  function automatic logic outside_of(input logic [AXI_ADDR_W-1:0] address, input logic [7:0] len,
+                                      input logic [2:0] size, input logic [1:0] burst);
+    logic        [BYTE_W-1:0] unit;
+    logic        [BYTE_W-1:0] aligned;
+    logic        [BYTE_W-1:0] window;
+    logic        [BYTE_W-1:0] first;
+    logic        [BYTE_W-1:0] last;
+    int unsigned              first_page;
+    int unsigned              last_page;
+    unit    = BYTE_W'(1) << size;
+    aligned = BYTE_W'(address) & ~(unit - BYTE_W'(1));
+    window  = (BYTE_W'(len) + BYTE_W'(1)) << size;
+    first   = BYTE_W'(address);
+    if (burst == 2'b00) begin
+      last = aligned + unit - BYTE_W'(1);
+    end else if (burst == 2'b10 && (len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15)) begin
+      first = BYTE_W'(address) & ~(window - BYTE_W'(1));
+      last  = first + window - BYTE_W'(1);
+    end else begin
+      last = aligned + window - BYTE_W'(1);
+    end
+    first_page = 32'(first >> REGION_W);
+    last_page  = 32'(last >> REGION_W);
+    outside_of = 1'b0;
+    for (int unsigned page = 0; page < N_PAGE; page++) begin
+      if (first_page <= page && page <= last_page && !page_present(page)) begin
+        outside_of = 1'b1;
+      end
+    end
+  endfunction
+
   assign aw_targets = targets_of(awaddr);
-  assign aw_present = (aw_targets != '0);
+  assign aw_outside = outside_of(awaddr, awlen, awsize, awburst);
   assign aw_form_ok = (awburst == 2'b01) && (awsize == 3'd4) && (awaddr[3:0] == '0) &&
                       ((SPAN_W'(awaddr[11:0]) + (SPAN_W'(awlen) + SPAN_W'(1)) * SPAN_W'(16)) <=
                        SPAN_W'(4096));
@@ -214,6 +262,9 @@ module dln_loader_formal
       burst_len_q        <= '0;
       burst_addr_q       <= '0;
       burst_refused_q    <= 1'b0;
+      burst_outside_q    <= 1'b0;
+      burst_size_q       <= '0;
+      burst_type_q       <= '0;
       burst_bad_strobe_q <= 1'b0;
       beats_q            <= '0;
       last_seen_q        <= 1'b0;
@@ -225,8 +276,11 @@ module dln_loader_formal
         burst_targets_q <= aw_targets;
         burst_len_q <= awlen;
         burst_addr_q <= awaddr;
-        burst_refused_q    <= !aw_present || !aw_form_ok ||
+        burst_refused_q    <= aw_outside || !aw_form_ok ||
                               ((aw_targets & (commit_pending | commit_accept)) != '0);
+        burst_outside_q <= aw_outside;
+        burst_size_q <= awsize;
+        burst_type_q <= awburst;
         burst_bad_strobe_q <= 1'b0;
         beats_q <= '0;
         last_seen_q <= 1'b0;
@@ -278,6 +332,7 @@ module dln_loader_formal
       // Response code
       a_response_ok : assert (!bvalid || ((bresp == AXI_RESP_OKAY) == !refused));
       a_response_error : assert (!bvalid || bresp != 2'b01);
+      a_response_decode : assert (!bvalid || ((bresp == AXI_RESP_DECERR) == burst_outside_q));
 
       // Target open from address to response
       a_open : assert (open == (outstanding_q ? burst_targets_q : '0));
@@ -329,6 +384,9 @@ module dln_loader_formal
       h_resp :
       assert (u_dut.state_q != ST_RESP ||
           (last_seen_q && (u_dut.resp_q == AXI_RESP_OKAY) == !refused && u_dut.resp_q != 2'b01));
+      h_decode : assert (!outstanding_q || (u_dut.decode_error == burst_outside_q));
+      h_form :
+      assert (!outstanding_q || (u_dut.size_q == burst_size_q && u_dut.burst_q == burst_type_q));
       h_checks :
       assert (!outstanding_q ||
           ((u_dut.pending_hit_q || u_dut.form_error || u_dut.decode_error) == burst_refused_q));
@@ -348,6 +406,12 @@ module dln_loader_formal
       cover (wr_en && bvalid == 1'b0 && burst_len_q == 8'd2 && burst_targets_q[TGT_AUX]);
       c_refused : cover (bvalid && bresp == AXI_RESP_SLVERR && burst_len_q == 8'd1);
       c_decerr : cover (bvalid && bresp == AXI_RESP_DECERR);
+      c_wrap_at_end :
+      cover (bvalid && bresp == AXI_RESP_SLVERR && burst_type_q == 2'b10 && burst_len_q == 8'd3 &&
+             burst_addr_q == 17'h0_0FF0);
+      c_fixed_at_end :
+      cover (bvalid && bresp == AXI_RESP_SLVERR && burst_type_q == 2'b00 && burst_len_q == 8'd2 &&
+             burst_addr_q == 17'h1_0FF0);
       c_ok : cover (bvalid && bresp == AXI_RESP_OKAY && burst_len_q == 8'd3);
     end
   end

@@ -124,15 +124,19 @@ module dln_wbank_chk
   localparam int unsigned TGT_MASK = N_USER + 2;
   localparam int unsigned WIDE_TIME_W = TIME_W + 1;
   localparam int unsigned SPAN_W = 13;
+  localparam int unsigned BYTE_W = AXI_ADDR_W + 1;
+  localparam int unsigned N_PAGE = 1 << (BYTE_W - dln_wbank_pkg::REGION_W);
 
   logic [   N_TGT-1:0] burst_targets_q;
   logic                burst_refused_q;
+  logic                burst_outside_q;
   logic [AXI_ID_W-1:0] burst_id_q;
   logic [         8:0] burst_wait_q;
   logic                burst_last_seen;
   logic                burst_refused;
   logic [   N_TGT-1:0] aw_targets;
   logic                aw_form_ok;
+  logic                aw_outside;
 
   // Decode the target region of an address
   function automatic logic [N_TGT-1:0] targets_of(input logic [AXI_ADDR_W-1:0] address);
@@ -148,23 +152,69 @@ module dln_wbank_chk
     end
   endfunction
 
+  // Present 4 KiB pages of the map, which are whole regions
+  function automatic logic page_present(input int unsigned page);
+    if (page < 8) begin
+      page_present = (page < N_USER);
+    end else if (page < 16) begin
+      page_present = (page - 8 < N_AUX);
+    end else begin
+      page_present = (page == 16);
+    end
+  endfunction
+
+  // Find whether any byte of a burst, by its type, lies on a page that is not present
+  function automatic logic outside_of(input logic [AXI_ADDR_W-1:0] address, input logic [7:0] len,
+                                      input logic [2:0] size, input logic [1:0] burst);
+    logic        [BYTE_W-1:0] unit;
+    logic        [BYTE_W-1:0] aligned;
+    logic        [BYTE_W-1:0] window;
+    logic        [BYTE_W-1:0] first;
+    logic        [BYTE_W-1:0] last;
+    int unsigned              first_page;
+    int unsigned              last_page;
+    unit    = BYTE_W'(1) << size;
+    aligned = BYTE_W'(address) & ~(unit - BYTE_W'(1));
+    window  = (BYTE_W'(len) + BYTE_W'(1)) << size;
+    first   = BYTE_W'(address);
+    if (burst == 2'b00) begin
+      last = aligned + unit - BYTE_W'(1);
+    end else if (burst == 2'b10 && (len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15)) begin
+      first = BYTE_W'(address) & ~(window - BYTE_W'(1));
+      last  = first + window - BYTE_W'(1);
+    end else begin
+      last = aligned + window - BYTE_W'(1);
+    end
+    first_page = 32'(first >> dln_wbank_pkg::REGION_W);
+    last_page  = 32'(last >> dln_wbank_pkg::REGION_W);
+    outside_of = 1'b0;
+    for (int unsigned page = 0; page < N_PAGE; page++) begin
+      if (first_page <= page && page <= last_page && !page_present(page)) begin
+        outside_of = 1'b1;
+      end
+    end
+  endfunction
+
   // Judge the burst at its address: region, INCR of whole aligned beats inside 4 KiB, no pending target
   assign aw_targets = targets_of(s_axi_awaddr);
   assign aw_form_ok = (s_axi_awburst == 2'b01) && (s_axi_awsize == 3'd4) &&
       (s_axi_awaddr[3:0] == '0) &&
       ((SPAN_W'(s_axi_awaddr[11:0]) + (SPAN_W'(s_axi_awlen) + SPAN_W'(1)) * SPAN_W'(16)) <=
        SPAN_W'(4096));
+  assign aw_outside = outside_of(s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_targets_q <= '0;
       burst_refused_q <= 1'b0;
+      burst_outside_q <= 1'b0;
       burst_id_q      <= '0;
       burst_wait_q    <= '0;
     end else begin
       if (s_axi_awvalid && s_axi_awready) begin
         burst_targets_q <= aw_targets;
         burst_id_q <= s_axi_awid;
+        burst_outside_q <= aw_outside;
         burst_refused_q <= (aw_targets == '0) || !aw_form_ok ||
             ((aw_targets & (commit_loader_pending | commit_loader_accept)) != '0);
       end
@@ -439,6 +489,9 @@ module dln_wbank_chk
   a_response_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s_axi_bvalid |-> (s_axi_bresp == AXI_RESP_OKAY) == !burst_refused);
+  a_response_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s_axi_bvalid |-> (s_axi_bresp == AXI_RESP_DECERR) == burst_outside_q);
   a_response_id :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s_axi_bvalid |-> s_axi_bid == burst_id_q);
   a_write_accepted :

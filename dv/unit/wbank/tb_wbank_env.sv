@@ -898,6 +898,115 @@ module tb_wbank_env
     drv.irq_clear_all();
   endtask
 
+  // One burst of any type, judged by the testbench's own decode of its bytes
+  int unsigned expected_count[4];
+
+  task automatic burst_case(input logic [16:0] addr, input int unsigned len, input logic [2:0] size,
+                            input logic [1:0] burst, input string what);
+    logic [127:0] beats   [$];
+    logic [ 15:0] strobes [$];
+    logic [  1:0] resp;
+    logic [  1:0] expected;
+    expected = u_model.burst_decode(addr, 8'(len), size, burst);
+    expected_count[expected]++;
+    drv.make_burst(len + 1, -1, beats, strobes);
+    drv.axi_write(addr, beats, strobes, size, burst, resp);
+    check(resp == expected, $sformatf(
+          "%s (%05h len %0d size %0d burst %0d): bresp %0d, expected %0d",
+          what,
+          addr,
+          len,
+          size,
+          burst,
+          resp,
+          expected
+          ));
+  endtask
+
+  // FIXED, WRAP, reserved and unaligned bursts at the ends of the present regions
+  task automatic test_burst_types();
+    logic        [16:0] ends  [3];
+    string              names [3];
+    logic        [16:0] addr;
+    logic        [31:0] value;
+    int unsigned        len;
+    $display("[%s] bursts of every type at region ends", NAME);
+    expected_count = '{default: 0};
+    drv.irq_clear_all();
+    ends[0]  = user_addr(N_USER - 1) + 17'hFF0;
+    ends[1]  = aux_addr(N_AUX - 1) + 17'hFF0;
+    ends[2]  = 17'h1_0FF0;
+    names[0] = "last user beam";
+    names[1] = "last aux region";
+    names[2] = "calibration";
+
+    // Last beat of each region, every type
+    foreach (ends[i]) begin
+      burst_case(ends[i], 3, 3'd4, 2'b10, {names[i], ", WRAP of 4"});
+      burst_case(ends[i], 1, 3'd4, 2'b10, {names[i], ", WRAP of 2"});
+      burst_case(ends[i], 7, 3'd4, 2'b10, {names[i], ", WRAP of 8"});
+      burst_case(ends[i], 15, 3'd4, 2'b10, {names[i], ", WRAP of 16"});
+      burst_case(ends[i] + 17'hC, 3, 3'd2, 2'b10, {names[i], ", WRAP of 4 words"});
+      burst_case(ends[i], 3, 3'd4, 2'b00, {names[i], ", FIXED of 4"});
+      burst_case(ends[i], 2, 3'd4, 2'b00, {names[i], ", FIXED of 3"});
+      burst_case(ends[i] + 17'h8, 5, 3'd7, 2'b00, {names[i], ", FIXED of 128 bytes"});
+      burst_case(ends[i], 0, 3'd4, 2'b01, {names[i], ", INCR last beat"});
+      burst_case(ends[i], 1, 3'd4, 2'b01, {names[i], ", INCR past the end"});
+      burst_case(ends[i] + 17'h4, 0, 3'd4, 2'b01, {names[i], ", INCR unaligned"});
+      burst_case(ends[i] + 17'h4, 1, 3'd4, 2'b01, {names[i], ", INCR unaligned past the end"});
+      burst_case(ends[i] + 17'hE, 0, 3'd2, 2'b01, {names[i], ", INCR unaligned word"});
+      burst_case(ends[i] + 17'h9, 0, 3'd3, 2'b01, {names[i], ", INCR unaligned 8 bytes"});
+      burst_case(ends[i] + 17'h9, 1, 3'd3, 2'b01, {names[i], ", INCR of 8 bytes past the end"});
+      burst_case(ends[i], 0, 3'd4, 2'b11, {names[i], ", reserved type, one beat"});
+      burst_case(ends[i], 3, 3'd4, 2'b11, {names[i], ", reserved type past the end"});
+      burst_case(ends[i], 2, 3'd4, 2'b10, {names[i], ", WRAP of 3"});
+      burst_case(ends[i] - 17'h20, 2, 3'd4, 2'b10, {names[i], ", WRAP of 3 to the end"});
+      burst_case(ends[i] - 17'h50, 5, 3'd4, 2'b10, {names[i], ", WRAP of 6 to the end"});
+    end
+
+    // Regions the build does not have, every type
+    if (N_USER < 8) begin
+      burst_case(user_addr(N_USER) + 17'h10, 3, 3'd4, 2'b00, "absent user beam, FIXED");
+      burst_case(user_addr(N_USER) + 17'h10, 3, 3'd4, 2'b10, "absent user beam, WRAP");
+    end
+    if (N_AUX < 8) begin
+      burst_case(aux_addr(N_AUX), 7, 3'd4, 2'b10, "absent aux beam, WRAP");
+    end
+    burst_case(17'h0_7FF0, 3, 3'd4, 2'b10, "below the auxiliary regions, WRAP");
+    burst_case(17'h0_7FF0, 1, 3'd4, 2'b01, "into the auxiliary regions, INCR");
+    burst_case(17'h1_1000, 2, 3'd4, 2'b00, "above calibration, FIXED");
+    burst_case(17'h1_F7F0, 15, 3'd7, 2'b10, "top of the map, WRAP of 2 KiB");
+    burst_case(17'h1_FFF0, 255, 3'd7, 2'b01, "past the top of the map, INCR");
+
+    // Random bursts near every 4 KiB boundary of the map
+    repeat (120) begin
+      addr = 17'((32'h1000 * ($urandom % 18)) + 32'h1_FF00 + ($urandom % 32'h200));
+      case ($urandom % 4)
+        0: len = 0;
+        1: len = (1 << ($urandom % 5)) - 1;
+        2: len = $urandom % 24;
+        default: len = 1 + ($urandom % 3);
+      endcase
+      burst_case(addr, len, 3'($urandom), 2'($urandom), "random near a boundary");
+    end
+
+    // Refused bursts write nothing, release their targets and raise AXI_ERR
+    check(expected_count[AXI_RESP_DECERR] != 0 && expected_count[AXI_RESP_SLVERR] != 0, $sformatf(
+          "burst types: %0d DECERR and %0d SLVERR expected",
+          expected_count[AXI_RESP_DECERR],
+          expected_count[AXI_RESP_SLVERR]
+          ));
+    $display("[%s] burst types: %0d OKAY, %0d SLVERR, %0d DECERR expected", NAME,
+             expected_count[AXI_RESP_OKAY], expected_count[AXI_RESP_SLVERR],
+             expected_count[AXI_RESP_DECERR]);
+    drv.read_reg(REG_AXI_OPEN, value);
+    check(value == 0, "AXI_OPEN after bursts of every type");
+    drv.read_reg(REG_IRQ_STATUS, value);
+    check(value[IRQ_AXI_ERR], "AXI_ERR not set by refused bursts of every type");
+    check_tables("after bursts of every type");
+    drv.irq_clear_all();
+  endtask
+
   // Requests while the time base has never run
   task automatic test_no_time();
     $display("[%s] commits before the first alignment", NAME);
@@ -1493,6 +1602,7 @@ module tb_wbank_env
     test_loads();
     test_partial_rows();
     test_burst_errors();
+    test_burst_types();
     pulse_release();
     test_time_carry();
     test_refusals();

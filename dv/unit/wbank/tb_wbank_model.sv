@@ -425,16 +425,44 @@ module tb_wbank_model
     return 0;
   endfunction
 
-  // Response of the burst in flight once its last beat is in
-  function automatic logic [1:0] burst_response();
-    longint unsigned first = aw_addr;
-    longint unsigned bytes = (longint'(aw_len) + 1) << aw_size;
-    longint unsigned last = first + bytes - 1;
+  // First and last byte that a write burst addresses, by its type
+  function automatic void burst_bytes(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len,
+                                      input logic [2:0] size, input logic [1:0] burst,
+                                      output longint unsigned first, output longint unsigned last);
+    longint unsigned beats = longint'(len) + 1;
+    longint unsigned transfer = longint'(1) << size;
+    longint unsigned aligned = (longint'(addr) / transfer) * transfer;
+    longint unsigned window = beats * transfer;
+    first = addr;
+    if (burst == 2'b00) begin
+      last = aligned + transfer - 1;
+    end else if (burst == 2'b10 && (beats == 2 || beats == 4 || beats == 8 || beats == 16)) begin
+      first = (longint'(addr) / window) * window;
+      last  = first + window - 1;
+    end else begin
+      last = aligned + window - 1;
+    end
+  endfunction
+
+  // Response that the address and form of a burst earn, before commits and strobes
+  function automatic logic [1:0] burst_decode(input logic [AXI_ADDR_W-1:0] addr,
+                                              input logic [7:0] len, input logic [2:0] size,
+                                              input logic [1:0] burst);
+    longint unsigned first;
+    longint unsigned last;
+    burst_bytes(addr, len, size, burst, first, last);
     for (longint unsigned a = first; a <= last; a++) begin
       if (!byte_present(a)) return AXI_RESP_DECERR;
     end
-    if (aw_burst != 2'b01 || aw_size != 3'd4 || aw_addr[3:0] != 0) return AXI_RESP_SLVERR;
+    if (burst != 2'b01 || size != 3'd4 || addr[3:0] != 0) return AXI_RESP_SLVERR;
     if ((first >> 12) != (last >> 12)) return AXI_RESP_SLVERR;
+    return AXI_RESP_OKAY;
+  endfunction
+
+  // Response of the burst in flight once its last beat is in
+  function automatic logic [1:0] burst_response();
+    logic [1:0] decoded = burst_decode(aw_addr, aw_len, aw_size, aw_burst);
+    if (decoded != AXI_RESP_OKAY) return decoded;
     if (aw_pending_hit) return AXI_RESP_SLVERR;
     if (aw_strobe_bad) return AXI_RESP_SLVERR;
     return AXI_RESP_OKAY;
