@@ -289,23 +289,29 @@ drain.
 Block delivery
 ~~~~~~~~~~~~~~
 
-The bank keeps a history of 31 frames (valid, generation, complete) that is shared by all
-beams, and each channel keeps the epochs of the last 16 frames. A frame enters the history
-when it ends, which is at slot 15, or at a slot 0 that arrives before slot 15. In the next
-cycle the bank classifies the block of the frame 15 entries back, with the 15 frames on
-either side, as the Block delivery rules of the interface specification state. The block
-starts a timeline, ends one, or can be delivered. Frames are compared in arrival order, and
-a frame is complete only if all 16 of its slots arrived after reset. An incomplete frame
-counts as a frame of another generation. The frame that the ingress cuts short at a release
-is therefore never part of a delivered block, and after a reset the first 15 complete
-frames only start a timeline.
+The bank keeps a history of 17 frames (valid, generation, complete) that is shared by all
+beams, and each channel keeps the epochs of the last 16 frames and the switch flags of the
+last 15. A frame enters the history when it ends, which is at slot 15, or at a slot 0 that
+arrives before slot 15. In the next cycle the bank classifies the block of the frame 15
+entries back from the 15 newer frames, as the Block delivery rules of the interface
+specification state. The block either ends a timeline or can be delivered. It is the first
+block of its timeline when the frame one entry older is not a valid, complete frame of its
+generation. Frames are compared in arrival order, and a frame is complete only if all 16 of
+its slots arrived after reset. An incomplete frame counts as a frame of another
+generation, so the frame that the ingress cuts short at a release is never part of a
+delivered block.
 
-Each channel takes the block's time, epoch and ``TRANS`` at the classification and carries
-them, with the class, for 14 cycles. The block is then decided in the cycle in which the
+``TRANS`` is the OR of the switch flags of the 15 newer frames. The flag travels with each
+frame from the beamformer, where a commit switches the beam's own weights or the
+auxiliary set, because two commits can carry the same epoch number.
+
+Each channel takes the block's time, epoch, ``TRANS`` and first-block flag at the
+classification and carries them, with the class, for 14 cycles. The block is then decided in the cycle in which the
 overlap-add writes its first sample into the skid buffer, 30 cycles after slot 0 of its
-newest frame reached the bank. In that cycle the channel admits or drops the block and
-updates the pending ``DISC`` flag, and a dropped block gives one pulse on the beam's drop
-output one cycle later. A block that ends a timeline is always dropped. A block that can be
+newest frame reached the bank. In that cycle the channel admits or drops the block. A drop
+sets the pending ``DISC`` flag and gives one pulse on the beam's drop output one cycle
+later, and an admitted block clears the flag. An admitted block has ``DISC`` set when the
+flag is pending or when it is the first block of its timeline. A block that ends a timeline is always dropped. A block that can be
 delivered is admitted only if, after the read of the same cycle, the skid buffer holds at
 most 48 unread beats, so that its 16 beats fit in 64. The admitted block's time, epoch,
 ``TRANS`` and ``DISC`` are stored with it, so the 16 beats of a block carry the same
