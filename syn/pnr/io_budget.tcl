@@ -9,11 +9,12 @@ set clock_period 2170
 set io_latency_slow 250
 set io_latency_fast 150
 
-# Charge every port with 0.55 of the period outside the block. A path across a unit
-# boundary then takes 0.45 of the period in each unit and leaves 0.1 (217 ps) for the
-# wire between them.
-set input_delay_max [expr {0.55 * $clock_period}]
-set output_delay_max [expr {0.55 * $clock_period}]
+# Split each path between two units at the output port. A unit's outputs leave its
+# flops with little logic, so the driving unit keeps a fifth of the period and the
+# receiving unit, whose inputs often feed a multiplier or decoder, keeps three quarters.
+# The two budgets add up to 1.05 periods, which leaves 0.05 (108.5 ps) for the wire.
+set input_delay_max [expr {0.25 * $clock_period}]
+set output_delay_max [expr {0.80 * $clock_period}]
 
 # Let an input change from the clock edge on, which is all that the driving unit's
 # minimum output delay promises
