@@ -319,10 +319,20 @@ package dln_env_pkg;
       int pointer = 0;
       int previous_gen = -1;
       real worst_error = 0.0;
+      longint stall_cycles = 0;
+      int latest_gen = model.has_timeline() ? model.timelines[$].gen : -1;
       result = '{default: 0};
       result.worst_block_db = -300.0;
       model.advance(sys.cycle);
       model.expected_blocks(horizon, expected);
+
+      // Add up the cycles in which a beat waited for the modem. A skid buffer drop needs more
+      // than 48 of them, so below that every block passed over is a loss the rules do not allow.
+      foreach (beams.blocks[beam][i])
+      for (int s = 0; s < BLOCK_LEN; s++)
+      stall_cycles += longint'(beams.blocks[beam][i].accept_cycle[s]) -
+          longint'(beams.blocks[beam][i].present_cycle[s]);
+
       foreach (beams.blocks[beam][i]) begin
         dln_block_t block = beams.blocks[beam][i];
         int found = -1;
@@ -341,8 +351,11 @@ package dln_env_pkg;
             break;
           end
         end
+        // Stop at the horizon of the latest timeline, which older timelines' tags may pass
         if (found < 0) begin
-          if (pointer >= expected.size() || block.tag > horizon) break;
+          if (block.tag > horizon &&
+              (pointer >= expected.size() || expected[pointer].gen == latest_gen))
+            break;
           dln_report::error(
               $sformatf(
               "beam %0d delivered block %0d, which the rules do not deliver", beam, block.tag));
@@ -352,8 +365,19 @@ package dln_env_pkg;
         // Count what was passed over
         for (int j = pointer; j < found; j++) begin
           skipped++;
-          if (expected[j].kind == BLOCK_DELIVER) result.skid_drops++;
-          else result.end_drops++;
+          if (expected[j].kind == BLOCK_DELIVER) begin
+            result.skid_drops++;
+            if (stall_cycles <= 48)
+              dln_report::error($sformatf(
+                                "beam %0d never delivered block %0d (generation %0d), with the modem stalling %0d cycles",
+                                beam,
+                                expected[j].tag,
+                                expected[j].gen,
+                                stall_cycles
+                                ));
+          end else begin
+            result.end_drops++;
+          end
         end
         disc = (expected[found].gen != previous_gen) || (skipped > 0);
         if (block.disc != disc)

@@ -21,7 +21,6 @@ package dln_ref_pkg;
   // What the delivery rules make of an output block
   typedef enum int {
     BLOCK_INVALID,
-    BLOCK_START,
     BLOCK_END_DROP,
     BLOCK_DELIVER
   } dln_block_class_e;
@@ -744,17 +743,39 @@ package dln_ref_pkg;
       return (region < n_user) ? (32'd1 << region) : 0;
     endfunction
 
+    // First and last byte that a write burst addresses, by its type
+    static function void axi_burst_bytes(bit [16:0] addr, int beats, bit [2:0] size,
+                                         bit [1:0] burst, output longint first_byte,
+                                         output longint last_byte);
+      longint unit = longint'(1) << size;
+      longint aligned = longint'(addr) & ~(unit - 1);
+      longint span = longint'(beats) * unit;
+      bit wraps = burst == AXI_BURST_WRAP && (beats == 2 || beats == 4 || beats == 8 || beats == 16);
+      if (burst == AXI_BURST_FIXED) begin
+        first_byte = longint'(addr);
+        last_byte  = aligned + unit - 1;
+      end else if (wraps) begin
+        first_byte = longint'(addr) & ~(span - 1);
+        last_byte  = first_byte + span - 1;
+      end else begin
+        first_byte = longint'(addr);
+        last_byte  = aligned + span - 1;
+      end
+    endfunction
+
     // Expected response of a write burst whose address is accepted in a cycle
     function bit [1:0] axi_response(longint cycle, bit [16:0] addr, int beats, bit [2:0] size,
                                     bit [1:0] burst, bit strobes_full);
       bit [31:0] first = axi_target(addr);
-      longint last_byte = longint'(addr) + longint'(beats) * (longint'(1) << size) - 1;
-      bit [31:0] last = (last_byte < 32'h20000) ? axi_target(17'(last_byte)) : 0;
+      longint first_byte;
+      longint last_byte;
+      axi_burst_bytes(addr, beats, size, burst, first_byte, last_byte);
       advance(cycle);
 
-      // A burst spans at most two regions, so its end bytes decide whether every byte is present
-      if (first == 0 || last == 0) return AXI_RESP_DECERR;
-      if ((addr >> 12) != (last_byte >> 12)) return AXI_RESP_SLVERR;
+      // Check every 4 KiB region that the burst's bytes touch
+      for (longint region = first_byte >> 12; region <= last_byte >> 12; region++)
+      if (region >= 32 || axi_target(17'(region << 12)) == 0) return AXI_RESP_DECERR;
+      if ((first_byte >> 12) != (last_byte >> 12)) return AXI_RESP_SLVERR;
       if (burst != AXI_BURST_INCR || size != 3'd4 || addr[3:0] != 0) return AXI_RESP_SLVERR;
       if ((first & pending_targets()) != 0) return AXI_RESP_SLVERR;
       if (!strobes_full) return AXI_RESP_SLVERR;
@@ -845,7 +866,8 @@ package dln_ref_pkg;
       longint frame = (tag - timelines[index].sync_time) >> 4;
       frame_counts(index, valid_frames, fill_frames);
       if (frame < 0 || (valid_frames >= 0 && frame >= valid_frames)) return BLOCK_INVALID;
-      if (frame < HISTORY_FRAMES) return BLOCK_START;
+
+      // Block F is made from frames F to F + 240 alone, so only the timeline's end can drop it
       if (valid_frames >= 0 && fill_frames >= 0 &&
           (valid_frames - 1 - frame) + fill_frames < HISTORY_FRAMES)
         return BLOCK_END_DROP;
@@ -867,7 +889,7 @@ package dln_ref_pkg;
           block.gen  = timelines[i].gen;
           block.tag  = tag;
           block.kind = block_class(i, tag);
-          if (block.kind == BLOCK_START || block.kind == BLOCK_INVALID) continue;
+          if (block.kind == BLOCK_INVALID) continue;
           blocks.push_back(block);
         end
       end

@@ -3,6 +3,7 @@
 class dp_slip extends dp_lane_base;
   int late_lane;
   int early_lane;
+  longint first_switch;
 
   // Slip both lanes in one period each and follow the counts and the interrupt
   task slip_phase(string label, int pause_cycles, int skip_count, bit check_on);
@@ -17,8 +18,7 @@ class dp_slip extends dp_lane_base;
     longint skip_time;
     longint release_time = env.model.timelines[$].sync_time;
     int generation = env.model.gen;
-    longint clean_from = (env.model.weight_eras[0][$].gen == env.model.gen) ?
-        env.model.weight_eras[0][$].time_at : 0;
+    longint clean_from = (generation == 1) ? first_switch : release_time;
     real db;
     int blocks;
     bit [31:0] value;
@@ -117,7 +117,6 @@ class dp_slip extends dp_lane_base;
 
     // Beams of the slipped lanes are clean before the slip and off after it
     env.wait_cycles(900);
-    if (clean_from < release_time + 240) clean_from = release_time + 240;
     db = ideal_error_db(0, late_lane, generation, clean_from, pause_time - 272, blocks);
     dln_report::note($sformatf("%s: beam 0 before the pause, %0d blocks, %0.1f dB", label, blocks, db));
     void'(dln_report::check(blocks > 0 && db <= -60.0, $sformatf(
@@ -139,7 +138,7 @@ class dp_slip extends dp_lane_base;
   // Beams of a fresh timeline match the elements as sent
   task check_clean_timeline(string label);
     int generation = env.model.gen;
-    longint first = env.model.timelines[$].sync_time + 240;
+    longint first = env.model.timelines[$].sync_time;
     real db;
     int blocks;
     env.wait_cycles(1500);
@@ -175,6 +174,7 @@ class dp_slip extends dp_lane_base;
     align();
     switch_time = env.commit_time(128);
     env.commit_ok(env.all_user_targets(), switch_time, 8'd1);
+    first_switch = switch_time;
 
     // Slip by one sample each way, then re-sync
     slip_phase("slip1", 1, 1, 1);

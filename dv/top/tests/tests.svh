@@ -33,6 +33,7 @@
 `include "dp_calmask.svh"
 `include "dp_exact.svh"
 `include "dp_soak.svh"
+`include "dp_timeline_start.svh"
 
 // Control-path tests
 `include "ctl_base.svh"
@@ -44,10 +45,12 @@
 `include "ctl_mask.svh"
 `include "ctl_axi_open.svh"
 `include "ctl_axi_cross.svh"
+`include "ctl_axi_burst.svh"
 `include "ctl_cancel.svh"
 `include "ctl_cancel_sync.svh"
 `include "ctl_resync.svh"
 `include "ctl_resync_fast.svh"
+`include "ctl_trans_epoch.svh"
 `include "ctl_race.svh"
 `include "ctl_irq_race.svh"
 `include "ctl_reset_commit.svh"
