@@ -142,7 +142,8 @@ commits, and adaptation settings that take effect at a beam's restart. The cases
 LC-5 come from that review, LC-6 from reading the RTL, which led to the fourth change,
 and LC-7 from a later top-level test of the stated modem stall. The cases marked F were
 found by reading the first complete RTL and its results, and F-1 to F-4 led to those
-changes. F-5 and F-6 came from the layout of the small build's blocks.
+changes. F-5 and F-6 came from the layout of the small build's blocks, and F-7 to F-11
+from a later reading of the RTL and the sign-off scripts against the specification.
 
 .. list-table::
    :header-rows: 1
@@ -273,6 +274,44 @@ changes. F-5 and F-6 came from the layout of the small build's blocks.
      - medium
      - Arrays of 4,096 bits or more go to macros.
      - ``make ram-check``, ``make synth`` (canceller), ``make gates``, ``make pnr`` (canc)
+   * - F-7
+     - A commit that switched a beam to the epoch number it already carried, or an
+       auxiliary-set commit and a beam commit with one number switching within 240
+       samples, left ``TRANS`` low on the blocks built from both weight sets, because only
+       the number travelled with the frame.
+     - medium
+     - A switch flag travels with every frame from the beamformer through the canceller
+       into the channel's history, and ``TRANS`` is taken from the flags.
+     - ``unit-comb``, ``unit-canc``, ``unit-sfb``, ``unit-sfb_small``, ``ctl_trans_epoch``
+   * - F-8
+     - WRAP and FIXED bursts inside a present region were answered DECERR, and an
+       unaligned INCR burst near a region end could be, because the loader took the last
+       byte of every burst as ``AWADDR + (AWLEN + 1) x size - 1``.
+     - low
+     - The loader decodes the first and last byte by the burst type, and the
+       specification states the bytes of each type.
+     - ``unit-wbank``, ``make formal`` (loader), ``ctl_axi_burst``
+   * - F-9
+     - The first 15 blocks of every timeline were neither delivered nor counted in
+       ``OUT_DROP``, so 240 samples per timeline were lost without a report.
+     - high
+     - A block is built from its own frame and the 15 after it, so the first blocks of a
+       timeline are delivered, with ``DISC`` on the first.
+     - ``unit-sfb``, ``unit-sfb_small``, ``dp_timeline_start``
+   * - F-10
+     - The layout port budgets did not compose. A receiving block took credit for a hold
+       of 108.5 ps that no driving block promised, and each side of a path between units
+       kept 0.8 of the period.
+     - high
+     - No minimum port delay on either side, and a maximum of 0.8 of the period outside
+       an output and 0.25 outside an input, so that the two sides keep 0.95 of the
+       period. The block above times straight input-to-output paths of a block it places.
+     - ``make pnr``, ``make synth``
+   * - F-11
+     - ``make synth`` passed with a unit at negative slack.
+     - medium
+     - A negative slack fails the target.
+     - ``make synth``
 
 Release review
 --------------

@@ -138,6 +138,12 @@ Top-level tests
        that the other lanes fill their FIFOs and then the late lane fills alone: both
        restarts, ``OVERRUNS`` and the refused beats of every lane, ``ALIGN_FAIL`` without
        ``LANE_ERR``, and the release on the next common mark, all against the model
+   * - ``dp_timeline_start``
+     - both
+     - Three timelines of a pass-through beam: every tag from ``SYNC_TIME`` on, the first
+       240 samples delivered within the accuracy bound with ``DISC`` on the first block
+       only, missing samples equal to 16 times ``OUT_DROP``, the cycle in which each drop is
+       counted, and the same latency on every timeline
    * - ``dp_calmask``
      - both
      - Calibration and mask commits on the exact sample
@@ -200,6 +206,12 @@ Top-level tests
        slow crossing burst holding only the region its address starts in, single beats
        inside every table row and past the small build's last element, and every refused
        burst leaving the shadow tables and the calibration bank unchanged
+   * - ``ctl_axi_burst``
+     - both
+     - WRAP, FIXED, unaligned INCR and reserved bursts at the ends of the last user,
+       auxiliary and calibration regions, bursts of each type that leave the present
+       regions, and 300 random bursts near region edges, each response against the model,
+       refused bursts leaving every table unchanged at the stage taps
    * - ``ctl_commit_refuse``
      - both
      - Every refusal code from a state the refused request would have changed
@@ -210,6 +222,11 @@ Top-level tests
      - both
      - Re-point of beam 2 (beam 1 in the small build) and the auxiliary set while the other
        beams run, epochs and ``TRANS`` on the output blocks
+   * - ``ctl_trans_epoch``
+     - both
+     - Commits that keep the beam's epoch number: a beam switched twice with epoch 7, an
+       auxiliary-set and a beam commit with one number 128 and 64 samples apart and on one
+       frame, ``TRANS`` on every block against the model
    * - ``ctl_mask``
      - both
      - Element mask commits, including a shadow rewritten after acceptance
@@ -1204,8 +1221,10 @@ test plan.
      - ``c_release``, ``c_resync_running``, ``c_cal_applied``, ``c_mask_applied``
      - Alignment, re-sync while running, calibration and mask applied on their sample
    * - Beamformer
-     - ``c_beam_switch``, ``c_aux_switch``, ``c_beam_and_aux_switch``
-     - Weight switches of a beam, of the auxiliary set and of both on one frame
+     - ``c_beam_switch``, ``c_aux_switch``, ``c_beam_and_aux_switch``,
+       ``c_same_epoch_switch``
+     - Weight switches of a beam, of the auxiliary set and of both on one frame, and a
+       switch that keeps the epoch number
    * - Canceller
      - ``c_flip``, ``c_zero_set``, ``c_zero_cleared``
      - Posted weights applied, zeroing after a reset and its release by a later post
