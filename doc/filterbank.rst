@@ -308,7 +308,9 @@ auxiliary set, because two commits can carry the same epoch number.
 Each channel takes the block's time, epoch, ``TRANS`` and first-block flag at the
 classification and carries them, with the class, for 14 cycles. The block is then decided in the cycle in which the
 overlap-add writes its first sample into the skid buffer, 30 cycles after slot 0 of its
-newest frame reached the bank. In that cycle the channel admits or drops the block. A drop
+newest frame reached the bank. A block whose newest frame was cut short after ``n`` slots
+is decided ``15 + n`` cycles after that slot 0. It is always dropped, so only its count
+moves. In that cycle the channel admits or drops the block. A drop
 sets the pending ``DISC`` flag and gives one pulse on the beam's drop output one cycle
 later, and an admitted block clears the flag. An admitted block has ``DISC`` set when the
 flag is pending or when it is the first block of its timeline. A block that ends a timeline is always dropped. A block that can be

@@ -765,9 +765,11 @@ most 48 beats of earlier blocks are left unread after that cycle's read.
 The first delivered block of a timeline, and the first delivered block after a dropped
 one, has ``DISC`` set. A dropped block, at a timeline end or for lack of room, increments
 the beam's ``OUT_DROP`` counter and sets ``IRQ_STATUS.OUT_DROP`` in the cycle before its
-first beat would have been presented with the modem ready and the skid buffer empty. So,
-per beam, the delivered samples are exactly the samples of valid frames minus 16 for every
-counted drop, each under its own time tag.
+first beat would have been presented with the modem ready and the skid buffer empty. That
+beat follows slot 0 of the block's newest frame, the 15th after it in arrival order. If a
+release cut that frame short after ``n`` samples, the count comes ``15 - n`` cycles
+earlier. So, per beam, the delivered samples are exactly the samples of valid frames minus
+16 for every counted drop, each under its own time tag.
 
 Epoch and transition
 ~~~~~~~~~~~~~~~~~~~~

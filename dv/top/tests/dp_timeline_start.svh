@@ -54,13 +54,19 @@ class dp_timeline_start extends dp_base;
   endtask
 
   // The blocks dropped at the end of the timeline that the last pulse closed count in the cycle
-  // before the first beat of each would have been presented, which the latency of the
-  // timeline's delivered blocks gives
+  // before the first beat of each would have been presented. That beat follows slot 0 of the
+  // block's newest frame, the 15th after it in arrival order. Frames after the pulse keep the
+  // closed timeline's grid until the release cuts the frame in progress, and then run on the
+  // new timeline's grid. A newest frame cut after n samples moves the count 15 - n cycles
+  // earlier.
   task time_end_drops();
     dln_expected_block_t expected[$];
     int index = env.model.timelines.size() - 2;
     dln_timeline_t timeline = env.model.timelines[index];
     int lane = timeline.last_lane;
+    dln_timeline_t next;
+    longint next_start;
+    longint old_frames;
     longint lowest;
     longint highest;
     longint call_cycle;
@@ -71,18 +77,38 @@ class dp_timeline_start extends dp_base;
     dln_report::check_eq(lowest, highest, "latency of beam 0 before the pulse");
     latency = highest;
     env.model.expected_blocks(env.horizon(), expected);
+    next = env.model.timelines[index+1];
+    next_start = longint'(env.lanes.present_cycle(next.last_lane, next.mark_index[next.last_lane]));
     drop_cycles.delete();
     foreach (expected[i]) begin
-      longint link;
+      longint start;
+      longint newest;
+      longint cut;
       if (expected[i].gen != timeline.gen || expected[i].kind != BLOCK_END_DROP) continue;
-      link = timeline.mark_index[lane] + (expected[i].tag - timeline.sync_time);
-      drop_cycles.push_back(longint'(env.lanes.present_cycle(lane, link)) + latency - 1);
+      start = longint'(env.lanes.present_cycle(
+                       lane, timeline.mark_index[lane] + (expected[i].tag - timeline.sync_time)));
+
+      // Count the closed grid's frames that start before the release, the last one cut short
+      old_frames = (next_start - start + 15) / 16 - 1;
+      cut = next_start - (start + 16 * old_frames);
+      if (old_frames > 15 || (old_frames == 15 && cut == 16)) begin
+        newest = start + 240;
+        drop_cycles.push_back(newest - 240 + latency - 1);
+      end else if (old_frames == 15) begin
+        newest = start + 240;
+        drop_cycles.push_back(newest - 240 + latency - 1 - (15 - cut));
+      end else begin
+        newest = next_start + 16 * (14 - old_frames);
+        drop_cycles.push_back(newest - 240 + latency - 1);
+      end
     end
-    dln_report::note($sformatf("dp_timeline_start: %0d end drops, latency %0d, from cycle %0d",
-                               drop_cycles.size(), latency,
-                               drop_cycles.size() > 0 ? drop_cycles[0] : -1));
-    if (!dln_report::check(drop_cycles.size() > 0, "the short realignment drops no block"))
-      return;
+    dln_report::note($sformatf(
+                     "dp_timeline_start: %0d end drops, latency %0d, from cycle %0d",
+                     drop_cycles.size(),
+                     latency,
+                     drop_cycles.size() > 0 ? drop_cycles[0] : -1
+                     ));
+    if (!dln_report::check(drop_cycles.size() > 0, "the short realignment drops no block")) return;
 
     // Measure the read latency, then bracket every count with a read that must not see it and
     // one three cycles later that must. Reads complete at least three cycles apart, so the pair
@@ -91,18 +117,22 @@ class dp_timeline_start extends dp_base;
     env.read_reg(REG_OUT_DROP, value);
     read_latency = longint'(env.apb.done_cycle) - call_cycle;
     timed_drops[0] += int'(value);
-    void'(dln_report::check(longint'(env.cycle()) + read_latency + 2 < drop_cycles[0], $sformatf(
-                            "first end drop in cycle %0d, too close to time", drop_cycles[0])));
+    void'(dln_report::check(
+        longint'(env.cycle()) + read_latency + 2 < drop_cycles[0],
+        $sformatf(
+            "first end drop in cycle %0d, too close to time", drop_cycles[0])
+    ));
     foreach (drop_cycles[k]) begin
       longint read_cycle = drop_cycles[k] - k % 3;
-      string what = $sformatf("end drop %0d of %0d, due in cycle %0d", k + 1, drop_cycles.size(),
-                              drop_cycles[k]);
+      string what = $sformatf(
+          "end drop %0d of %0d, due in cycle %0d", k + 1, drop_cycles.size(), drop_cycles[k]
+      );
       read_drop_at(read_cycle, what, count);
-      dln_report::check_eq(count, 0, $sformatf("%s: OUT_DROP[0] read in cycle %0d", what,
-                                                read_cycle));
+      dln_report::check_eq(count, 0, $sformatf("%s: OUT_DROP[0] read in cycle %0d", what, read_cycle
+                           ));
       read_drop_at(read_cycle + 3, what, count);
-      dln_report::check_eq(count, 1, $sformatf("%s: OUT_DROP[0] read in cycle %0d", what,
-                                                read_cycle + 3));
+      dln_report::check_eq(count, 1, $sformatf(
+                           "%s: OUT_DROP[0] read in cycle %0d", what, read_cycle + 3));
     end
   endtask
 
@@ -128,14 +158,19 @@ class dp_timeline_start extends dp_base;
           dln_block_t block = env.beams.blocks[b][j];
           if (longint'(block.tag) < first || longint'(block.tag) > last) continue;
           if (longint'(block.tag) != expected_tag)
-            dln_report::error($sformatf("beam %0d timeline %0d: block %0d follows %0d", b,
-                                        timeline.gen, block.tag, expected_tag - 16));
+            dln_report::error($sformatf(
+                              "beam %0d timeline %0d: block %0d follows %0d",
+                              b,
+                              timeline.gen,
+                              block.tag,
+                              expected_tag - 16
+                              ));
           expected_tag = block.tag + 16;
           blocks++;
           disc += block.disc;
           if (block.disc && block.tag != first)
-            dln_report::error($sformatf("beam %0d block %0d has DISC inside its timeline", b,
-                                        block.tag));
+            dln_report::error($sformatf(
+                              "beam %0d block %0d has DISC inside its timeline", b, block.tag));
         end
         delivered += 16 * blocks;
         dln_report::note($sformatf(
@@ -149,8 +184,8 @@ class dp_timeline_start extends dp_base;
                                                                                  "later",
                          expected_tag - 16
                          ));
-        dln_report::check_eq(disc, 1, $sformatf("beam %0d timeline %0d: blocks with DISC", b,
-                                                 timeline.gen));
+        dln_report::check_eq(disc, 1, $sformatf(
+                             "beam %0d timeline %0d: blocks with DISC", b, timeline.gen));
         void'(dln_report::check(
             (last + 1 - expected_tag) / 16 <= 15,
             $sformatf(
@@ -163,8 +198,13 @@ class dp_timeline_start extends dp_base;
         dln_report::check_eq(expected_tag, last + 1, $sformatf(
                              "beam %0d: next tag of the running timeline", b));
       end
-      dln_report::note($sformatf("beam %0d: %0d valid samples, %0d delivered, OUT_DROP %0d", b,
-                                 valid_samples, delivered, counted));
+      dln_report::note($sformatf(
+                       "beam %0d: %0d valid samples, %0d delivered, OUT_DROP %0d",
+                       b,
+                       valid_samples,
+                       delivered,
+                       counted
+                       ));
       dln_report::check_eq(valid_samples - delivered, 16 * counted, $sformatf(
                            "beam %0d: missing samples against 16 x OUT_DROP", b));
     end
@@ -199,20 +239,25 @@ class dp_timeline_start extends dp_base;
     end
     for (int part = 0; part < 2; part++) begin
       string span = part == 0 ? "first 240 samples" : "whole timeline";
-      real db = (signal_power[part] > 0.0) ?
-          10.0 * $log10((error_power[part] + 1.0e-9) / signal_power[part]) : 0.0;
+      real db = (signal_power[part] > 0.0) ? 10.0 * $log10(
+          (error_power[part] + 1.0e-9) / signal_power[part]
+      ) : 0.0;
       if (part == 0 && !with_start) continue;
-      dln_report::note($sformatf("%s: beam 0 %s, %0d samples, error %0.1f dB", label, span,
-                                 samples[part], db));
+      dln_report::note(
+          $sformatf("%s: beam 0 %s, %0d samples, error %0.1f dB", label, span, samples[part], db));
       if (part == 0)
         dln_report::check_eq(samples[part], START_SAMPLES, $sformatf(
                              "%s: beam 0 samples compared over the %s", label, span));
       else
-        void'(dln_report::check(samples[part] >= 1000, $sformatf(
-                                "%s: beam 0 compared only %0d samples", label, samples[part])));
+        void'(dln_report::check(
+            samples[part] >= 1000,
+            $sformatf(
+                "%s: beam 0 compared only %0d samples", label, samples[part])
+        ));
       void'(dln_report::check(
           signal_power[part] > 0.0 && db <= -60.0,
-          $sformatf("%s: beam 0 error %0.1f dB over the %s", label, db, span)
+          $sformatf(
+              "%s: beam 0 error %0.1f dB over the %s", label, db, span)
       ));
       if (part == 0) dln_report::measure($sformatf("%s_start_error_db", label), db);
     end

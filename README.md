@@ -326,15 +326,22 @@ under the new name into the unit's `blocks/` folder. A sub-block routes its sign
 to M6, and the unit above it runs power straps on M7 across it, one layer higher for each
 further level of blocks (`syn/pnr/pdn.tcl`).
 
-Every port is timed against a virtual clock that stands for a neighbouring block's flops,
-with input delays of 434 ps (maximum) and 108.5 ps (minimum) and output delays of 434 ps
-and 0 ps. The neighbour's clock tree is taken as 250 ps at the slow corner and 150 ps at
-the fast corner, which round up the insertion delays of the blocks laid out here (about
-150 to 220 ps and 110 to 180 ps). One SDC serves both corners, so the virtual clock
-carries the slow corner's latency, where setup binds, and the minimum delays carry the
-100 ps difference, so that the hold checks see the fast corner's latency. The corner
+Every port is timed against a virtual clock that stands for a neighbouring block's flops.
+The budgets of two connected units add up: an output must be stable 0.8 of the period
+(1736 ps) before the neighbour's next edge, an input is taken to arrive 0.25 of the period
+(542.5 ps) after it, and both minimum delays are 0 ps, so a driving unit holds its output at
+least as long as the receiving unit assumes. The two sides of a path between units keep
+0.95 of the period, and 108.5 ps is left for the wire between them. A block that a unit
+above places as a macro has no setup check on its paths straight from an input to an
+output, because the unit above times them whole through the combinational arcs of the
+block's timing model. The neighbour's clock tree is taken as 250 ps at the slow corner and
+150 ps at the fast corner, which round up the insertion delays of the blocks laid out so
+far (about 150 to 220 ps and 110 to 180 ps). One SDC serves both corners, so the virtual
+clock carries the slow corner's latency, where setup binds, and the minimum delays carry
+the 100 ps difference, so that the hold checks see the fast corner's latency. The corner
 report (`syn/pnr/corner_slack.tcl`) then times each corner again with its own latency and
-the unshifted minimum delays, and the table gives those figures.
+the unshifted minimum delays, and the table gives those figures. `make synth` times every
+unit against the same budgets, with ideal clocks.
 
 The reduced sizes are these. Every other block has the small build's own parameters.
 
