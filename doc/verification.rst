@@ -1129,20 +1129,12 @@ Yosys has flattened the cells' Liberty functions into each netlist.
      - -
      - 64 s, 0.7 GB
 
-Each row comes from the last run of its group. Every group passed in one ``make gates
-JOBS=2``, and the groups named below ran again after their units were synthesized again.
-The two groups that hold the
-synthesis bank ran again after its channel was synthesized from the present RTL
-(``GATES_GROUPS=sfb_small GATES_RESET_GROUPS=afb_small-afb_branch-afb_fft,sfb_small``, the
-last two rows). The ``canc_small`` row comes from the run made after the canceller's weight
-RAMs moved to macros, in which both groups that hold the canceller passed. The two groups
-that hold the ingress ran again after its lane flush was registered, on the new ingress
-netlist and the present netlists of the other units
-(``GATES_GROUPS=ingress_small,power_small,snap_small,rst_sync,wbank_small
-GATES_RESET_GROUPS=canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small
-GATES_PARALLEL=1 JOBS=2``). Each of these later runs covers only its own groups, so its own
-verdict is a failure for the others. In every group ``dp_smoke`` gave the same figures as
-on the RTL, so every cell of the present netlist has passed both runs at gate level.
+Each row comes from the last run of its group, on the netlists of the RTL before the
+beamformer, canceller and synthesis bank carried a switch flag with every frame, before the
+synthesis bank delivered the first blocks of a timeline and before the loader decoded
+bursts by type. In every group ``dp_smoke`` gave the same figures as on that RTL. The
+groups that hold those four units have not run on the present RTL, so the gate-level runs
+have no verdict on it.
 
 Planned cases
 -------------

@@ -9,14 +9,14 @@ port with a time tag on every sample. Firmware controls the block through an APB
 loads weight tables through an AXI4 port.
 
 The `ID` register reads 0x444C4E10 (block code `DLN`, version 1.0). The block is not yet
-released, because its layout sign-off (`make pnr`) does not pass yet:
+released, because `make synth`, `make pnr` and `make gates` do not pass on the present RTL:
 
 | Sign-off step | Status |
 | --- | --- |
 | `make check` (CI) | passes |
-| `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | passes on the present RTL: every unit meets timing (worst 45 ps), and the whole small build timed whole meets at 45 ps with OpenROAD capped at 11 GB. The timing of the gate-level netlist as a whole (`top_small_units`) runs out of memory and is not a sign-off figure (see Measured results) |
+| `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | fails: with port budgets that add up between units, 8 of the 27 units run on the present RTL miss, 7 of them on paths straight from an input to an output (worst -1196 ps, the weight bank's APB read), and the whole small build was not run (see Measured results) |
 | `make pnr`, every block of the list routed and timed at both corners | fails: six of the 27 blocks have a passing result for their present key, and the others were not run to the end in the time available or wait on sub-blocks that were not (see Layout) |
-| `make gates`, the small build's netlist at gate level | every cell of the present netlist passed both runs (see Measured results) |
+| `make gates`, the small build's netlist at gate level | not run on the present RTL: every cell of the netlist before the beamformer, canceller, synthesis bank and loader changes passed both runs, and those four units have not run since (see Measured results) |
 
 ```
                                                  +--> power meter <------------+
@@ -69,15 +69,12 @@ make check
 
 `make check` runs `make lint elab coverage formal mutants`, with `make lint elab` beside
 `make coverage` and `make formal` beside `make mutants`, and CI runs it. A clean-clone
-`bash .ci/run` with an empty `HOME` on the 8-core machine passed in 62 minutes (3,695 s with the package installation, instrumented suite 2,774 s with
-117 tests passed and the two listed known failures, mutants 914 s beside the formal proofs),
-with two detailed layout routes and a synthesis run on the machine beside it. Pinned to two
-cores (`taskset -c 6,7`, every other process kept off those cores), the same run took 98
-minutes (5,883 s with the package installation, instrumented suite 3,844 s with 115 tests
-passed and the two listed known failures, mutants 2,021 s beside the formal proofs). That
-run was made on the RTL and tests before the registered lane flush, the cancel at a sync
-pulse (`ctl_cancel_sync`), the overruns of `dp_align` and `dp_resync` and the power meter's
-length-change cases were added, which lengthen the suite. `make lint` runs Verilator `-Wall` and slang on both builds, and
+`bash .ci/run` with an empty `HOME` on the 8-core machine passed in 23 minutes (1,406 s
+with the package installation, instrumented suite 980 s with 123 tests passed and the two
+listed known failures, mutants 415 s beside the formal proofs), with two detailed layout
+routes and a synthesis run on the machine beside it. On two cores it was last measured on
+an earlier, shorter suite, at 98 minutes (5,883 s, `taskset -c 6,7` with every other
+process kept off those cores). `make lint` runs Verilator `-Wall` and slang on both builds, and
 `make elab` runs the Yosys structural check. `make coverage` is `make test` on
 instrumented builds followed by the coverage report. It runs every unit and top-level
 test with the same seeds, assertions and known issues, fails on any other failing test,
@@ -115,13 +112,15 @@ as `MEASURE` lines, and the coverage figures come from the report at the end of
 
 | Figure | Target | Large build | Small build | Measured by |
 | --- | --- | --- | --- | --- |
-| Pass-through reconstruction error, -12 dBFS wideband noise | -60 dB or better | -72.1 dB | -72.3 dB | `make top TEST=dp_passthru` |
+| Pass-through reconstruction error, -12 dBFS wideband noise | -60 dB or better | -72.2 dB | -72.3 dB | `make top TEST=dp_passthru` |
 | Element-to-beam latency, modem ready | 512 cycles or less | 337 cycles | 334 cycles | `make top TEST=dp_smoke` |
 | Modem stall absorbed without a lost block | more than 48 cycles in all loses a block, 48 do not | 48 cycles: none lost, latency 337 to 385 cycles; 49 cycles: one block lost and counted | 48 cycles: none lost, latency 334 to 382 cycles; 49 cycles: one block lost and counted | `make top TEST=dp_skid` |
 | Latency change across commits and re-syncs | none | none | none | `make top TEST=dp_passthru`, `dp_resync`, `dp_soak` |
-| Commits every 50 us with shadow loads, all beams running: lost or repeated samples | none | none in 34,860 blocks | none in 17,430 blocks | `make top TEST=dp_soak` |
-| Commits every 50 us (re-points with the auxiliary set) while every beam adapts: lost or repeated samples | none | none in 4 x 17,726 blocks | none in 2 x 16,892 blocks | `make top TEST=adp_soak` |
+| Commits every 50 us with shadow loads, all beams running: lost or repeated samples | none | none in 34,920 blocks | none in 17,460 blocks | `make top TEST=dp_soak` |
+| Commits every 50 us (re-points with the auxiliary set) while every beam adapts: lost or repeated samples | none | none in 4 x 17,741 blocks | none in 2 x 16,907 blocks | `make top TEST=adp_soak` |
 | Steered beam against the float model | -60 dB or better | -63.6 dB (worst beam) | -63.4 dB | `make top TEST=ctl_steer` |
+| Samples of three timelines missing at the beam port, against 16 x `OUT_DROP` | equal | 240 of 12,480 per beam, `OUT_DROP` 15 | 240 of 12,480 per beam, `OUT_DROP` 15 | `make top TEST=dp_timeline_start` |
+| First 240 samples of a timeline after a re-sync, pass-through, against the input | -60 dB or better | -73.2 dB and -73.5 dB | -73.9 dB and -73.2 dB | `make top TEST=dp_timeline_start` |
 | Calibration, beamformer and bypassed canceller words against the exact formulas | none differ | none of 488,224, 365,880 and 121,880 | none of 72,440, 108,540 and 36,144 | `make top TEST=dp_exact` |
 | Analysis bank error, wideband | 70 dB below signal | 72.0 dB | 72.1 dB | `make unit-afb`, `make unit-afb_small` |
 | Synthesis bank reconstruction, wideband | 60 dB below signal | 75.1 dB | 75.1 dB | `make unit-sfb`, `make unit-sfb_small` |
@@ -138,12 +137,12 @@ as `MEASURE` lines, and the coverage figures come from the report at the end of
 | Solver overflow from a burst below full scale on an auxiliary beam's direction (no skip) | fault, frozen weights, recovery after a reset | fault after 78 rounds, weights frozen, recovered within 0.4 dB of a float RLS | fault after 79 rounds, same | `make top TEST=adp_fault` |
 | `SOLVER_STATUS.FAULT` cleared, read back to back on the APB port: adapt reset, auxiliary switch, calibration restart | within 2 cycles of the write, when the switching frame leaves the beamformer, 1 to 3 rounds after the restart frame | first read after the write, 63 cycles after frame T entered (bounds 15 and 110), 2.3 to 2.4 rounds after the restart frame entered | first read after the write, 53 cycles (bounds 15 and 107), 2.5 rounds | `make top TEST=adp_fault_clear` |
 | `COMMIT` or `CANCEL` write waiting through reset and the clearing sweep | completes 1 cycle after `INIT_DONE`, refused as the reference model decides | every request set up before `INIT_DONE` completes in the cycle after the first with `INIT_DONE` high, refused with `NO_TIME` or `CANCEL_NONE` | same | `make top TEST=ctl_reset_commit` |
-| RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 596 of 596 line points (100.0%), 503 of 503 branch points (100.0%) | merged into the same figure | `make coverage` |
-| Cover points of the test plan hit | every one, or listed with a reason | 56 of 56, none listed | merged into the same figure | `make coverage` |
+| RTL lines and branches reached by the whole suite, both builds merged, after the listed exclusions | 90% or more of each | 595 of 595 line points (100.0%), 507 of 507 branch points (100.0%) | merged into the same figure | `make coverage` |
+| Cover points of the test plan hit | every one, or listed with a reason | 57 of 57, none listed | merged into the same figure | `make coverage` |
 | Back-substitution rounding bias against the documented rounding of the float solution | within 1/32 LSB | -0.002 and +0.003 LSB (real, imaginary) | -0.006 and -0.003 LSB | `make unit-qrd_bsub` |
 | Back-substitution reciprocal, worst relative error against 1/r | 2^-13 (1.22e-4) or less | 7.05e-5 (mean -2.04e-5) | 6.35e-5 (mean -2.04e-5) | `make unit-qrd_bsub` |
 | Back-substitution solutions past the formats not saturated as specified | none | none of 2,401 weight parts | none of 1,205 | `make unit-qrd_bsub` |
-| Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | +45 ps (worst unit, synthesis channel) | +45 ps (whole block timed whole, synthesis channel) | `make synth` |
+| Clock, worst setup slack at 2170 ps (460.8 MHz), ASAP7 slow corner, before placement | zero or positive | -1196 ps (weight bank, APB read), missed; +66 ps in the worst unit that meets (analysis FFT) | -1059 ps (ingress, link-drop compare), missed; the whole block not run | `make synth` |
 | Formal proofs of the deskew FIFO, skid buffer, commit controller, AXI loader, issue schedule and restart settings | every property proved | 5 proofs, all unbounded, and their 5 cover tasks reached | the same proofs, at their own small sizes | `make formal` |
 | One-line RTL mutants caught | each killed, proved equivalent, or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived, none survive | the same table, whose tests are unit tests | `make mutants` |
 
@@ -156,102 +155,53 @@ and its macros are mostly the beam weight tables in register-file macros (552 in
 build and 72 in the small build). The register file, the AXI loader and the commit
 controller are parts of the weight bank that are also synthesized alone.
 
-The table comes from one `make synth` on the present RTL, except the sfb unit and the
-synthesis channel, which were synthesized again (`make synth SYNTH_UNITS="sfb sfb_small"`)
-after the skid buffer's admission moved to the cycle of a block's first write, and the
-ingress, which was synthesized again (`make synth SYNTH_UNITS="ingress ingress_small"`)
-after its lane flush was registered.
+The table comes from two `make synth` runs on the present RTL and port budget, which named
+the units (`SYNTH_UNITS`). They cover 27 of the 31 lines of `syn/units.list`. The small
+build's analysis bank, solver and synthesis bank controls (`afb_small`, `qrd_small`,
+`sfb_small`) and the whole small build (`top_small_hier`, `top_small_units`) were not run
+on them, because OpenROAD needs 11 GB for the whole block and the machine's memory was
+taken by two layout runs and CI. `make synth` as a whole therefore was not run to its end.
 
-| Unit | Cells | Macros | Worst setup slack |
-| --- | --- | --- | --- |
-| ingress (one lane) | 12,147 | 0 | 218 ps |
-| afb (one element) | 107,260 | 0 | 564 ps |
-| afb history RAM (16 x 2048) | 1 | 45 | 1518 ps |
-| comb control (one element, one user and one auxiliary beam) | 20,950 | 0 | 583 ps |
-| cmac_sum (one 32-term beam sum) | 164,767 | 0 | 211 ps |
-| canc (one beam) | 88,571 | 12 | 537 ps |
-| power (four beams) | 48,116 | 0 | 680 ps |
-| sfb (one beam) | 59,518 | 16 | 235 ps |
-| synthesis channel (sfb_chan) | 58,256 | 16 | 45 ps |
-| wbank, large build | 60,018 | 553 | 291 ps |
-| wbank, small build | 22,277 | 73 | 439 ps |
-| register file (regfile) | 42,382 | 0 | 409 ps |
-| AXI loader (axi_loader) | 623 | 1 | 686 ps |
-| commit controller (commit_ctrl) | 8,642 | 0 | 480 ps |
-| snap | 13,922 | 56 | 806 ps |
-| qrd (without its cell array) | 46,560 | 82 | 456 ps |
-| qrd boundary cell | 66,215 | 0 | 785 ps |
-| qrd internal cell | 108,997 | 0 | 789 ps |
-
-The worst path of every unit that holds a synthesis channel is the inverse FFT twiddle
-product. Its slack moves between about 45 ps and 275 ps from run to run and unit to unit,
-because ABC maps each flattened unit as one netlist.
-
-The whole small build (`make synth SYNTH_UNITS=top_small_hier`) is synthesized in one run
-with its hierarchy kept where it repeats. Each repeated part in the table below the whole
-block is mapped once in its own run, and the rest of the block is mapped flat around the
-parts, which it holds as black boxes. The assembled netlist is then timed whole, so paths
-that cross the part boundaries are included. A flat run of the whole small build was
-tried first and stopped after 33 minutes, because Yosys already held 8.6 GB in coarse
-optimization, before technology mapping multiplies the netlist, and the machine has 23 GB
-for several runs.
-
-With the small canceller's weight RAMs in flops, the whole block was synthesized and timed
-with Yosys and OpenROAD capped at 11 GB (`make synth SYNTH_UNITS=top_small_hier
-SYNTH_MEM_GB=11`, 35 minutes beside two layout runs). It met at 45 ps, with its worst path
-in the inverse FFT twiddle product of the synthesis channel, as in the unit. With those
-RAMs in macros, it was synthesized with both tools capped at 7 GB (`make synth
-SYNTH_UNITS="canc canc_small top_small_hier top_small_units" SYNTH_MEM_GB=7`), but
-OpenROAD ran out of memory while it repaired the high-fanout nets. Timing needs more than
-7 GB. On the present RTL, after the ingress flush was registered, the block was
-synthesized and timed again with both tools capped at 11 GB (`make synth
-SYNTH_UNITS=top_small_hier SYNTH_MEM_GB=11`, 45 minutes with one unit at a time beside two
-layout runs, 31 of them on the whole block). It met at 45 ps, with its worst path in the
-inverse FFT twiddle product of the synthesis channel, and gave the counts below. The parts
-gave the same counts and slacks as before.
-
-| Small build | Instances | Cells | Macros | Worst setup slack |
+| Unit | Cells | Macros | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
-| whole block, timed whole | 1 | 1,886,529 | 249 | 45 ps |
-| analysis branch (afb_branch) | 8 | 38,603 | 0 | 218 ps |
-| analysis FFT (afb_fft) | 8 | 20,928 | 0 | 175 ps |
-| comb control, timed with its 12 beam sums (comb_small) | 1 | 9,611 | 0 | 532 ps |
-| beam sum of 8 terms (cmac_small) | 12 | 40,905 | 0 | 224 ps |
-| qrd internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
-| synthesis channel (sfb_chan) | 2 | 58,256 | 16 | 45 ps |
+| ingress (one lane) | 12,147 | 0 | -873 ps | `wbank_ingress_link_drop_cycles` to `ingress_wbank_link_drop` |
+| ingress, small build (ingress_small) | 86,716 | 0 | -1059 ps | the same |
+| afb (one element) | 107,260 | 0 | 321 ps | |
+| analysis branch (afb_branch) | 38,603 | 0 | 110 ps | |
+| analysis FFT (afb_fft) | 20,928 | 0 | 66 ps | |
+| afb history RAM (16 x 2048) | 1 | 45 | 216 ps | |
+| comb control (one element, one user and one auxiliary beam) | 20,872 | 0 | 288 ps | |
+| comb control of the small build (comb_small, without its beam sums) | 9,619 | 0 | 288 ps | |
+| cmac_sum (one 32-term beam sum) | 164,767 | 0 | 103 ps | |
+| beam sum of 8 terms (cmac_small) | 40,905 | 0 | 115 ps | |
+| canc (one beam) | 88,630 | 12 | 305 ps | |
+| canc, small build (canc_small) | 87,656 | 12 | 305 ps | |
+| power (four beams) | 48,116 | 0 | 308 ps | |
+| power, small build (power_small) | 24,632 | 0 | 308 ps | |
+| sfb (one beam) | 58,968 | 16 | 235 ps | |
+| synthesis channel (sfb_chan) | 57,876 | 16 | 165 ps | |
+| wbank, large build | 60,076 | 553 | -1196 ps | `s_apb_paddr` to `s_apb_prdata` |
+| wbank, small build | 22,470 | 73 | -1031 ps | the same |
+| register file (regfile) | 42,382 | 0 | -1002 ps | the same |
+| AXI loader (axi_loader) | 630 | 1 | -470 ps | `size_q` to `loader_regfile_error` |
+| commit controller (commit_ctrl) | 8,642 | 0 | -931 ps | `ingress_wbank_time` to `commit_loader_accept` |
+| snap | 13,922 | 56 | 269 ps | |
+| snap, small build (snap_small) | 7,078 | 16 | 136 ps | |
+| qrd (without its cell array) | 46,560 | 82 | 291 ps | |
+| qrd boundary cell | 66,215 | 0 | -149 ps | `x_i` to `pre_o` |
+| qrd internal cell | 108,997 | 0 | 327 ps | |
+| reset synchronizer (rst_sync) | 5 | 0 | 321 ps | |
 
-For the gate-level runs the small build is synthesized a second time with every unit of
-`dln_top` in a netlist of its own (`make synth SYNTH_UNITS=top_small_units`), so that only
-the top level's glue is mapped flat. Each unit is synthesized with the parameters that the
-small build gives it, and its repeated parts are mapped once each as above. In the 7 GB
-run above, every unit was synthesized and timed, but the timing of the whole netlist ran
-out of memory, as it did at 6 GB, so the block is timed whole only as `top_small_hier`. Every unit but the canceller gave the same counts and
-slacks as before. The ingress was synthesized again after its lane flush was registered
-(`make synth SYNTH_UNITS="ingress ingress_small"`). Its worst path is still a calibration
-multiply from the `wbank_ingress_cal` input, which the change does not touch, and its
-slack fell from 211 ps to 98 ps. The cells of the table times their instances add up to
-1,888,395.
+Every unit that misses does so on a path that enters at an input port and leaves at an
+output port in the same cycle, except the AXI loader, whose error output is decoded from
+its burst registers. Such a path crosses two unit boundaries, so the composed budget leaves
+it less than nothing (see Known issues). The register file, the AXI loader and the commit
+controller are parts of the weight bank, and the boundary cell is a part of the solver
+array, so their ports are also timed inside their units.
 
-| Unit (netlist) | Instances | Cells each | Macros each | Worst setup slack |
-| --- | --- | --- | --- | --- |
-| top-level glue (top_small_units) | 1 | 12 | 0 | - |
-| reset synchronizer (rst_sync) | 1 | 5 | 0 | 1623 ps |
-| ingress (ingress_small) | 1 | 86,716 | 0 | 98 ps |
-| analysis bank control and history (afb_small) | 1 | 12,583 | 96 | 487 ps |
-| analysis branch (afb_branch) | 8 | 38,603 | 0 | 218 ps |
-| analysis FFT (afb_fft) | 8 | 20,928 | 0 | 175 ps |
-| beamformer control (comb_small) | 1 | 9,611 | 0 | 532 ps |
-| beam sum of 8 terms (cmac_small) | 12 | 40,905 | 0 | 224 ps |
-| snapshot unit (snap_small) | 1 | 7,078 | 16 | 845 ps |
-| solver control, boundary cell and back-substitution (qrd_small) | 1 | 117,010 | 20 | 465 ps |
-| solver internal cell (qrd_icell) | 4 | 108,997 | 0 | 789 ps |
-| canceller (canc_small) | 1 | 87,540 | 12 | 496 ps |
-| synthesis bank control (sfb_small) | 1 | 1,323 | 0 | 45 ps |
-| synthesis channel (sfb_chan) | 2 | 58,256 | 16 | 45 ps |
-| power meter (power_small) | 1 | 24,632 | 0 | 630 ps |
-| weight bank (wbank_small) | 1 | 22,277 | 73 | 439 ps |
-
-The slack of a unit with parts is that of the unit timed with its parts' netlists.
+For the gate-level runs the small build is synthesized with every unit of `dln_top` in a
+netlist of its own (`make synth SYNTH_UNITS=top_small_units`), so that only the top
+level's glue is mapped flat.
 
 Taken whole the netlist fits neither simulator in the 6 GB that each tool may use
 (`GATES_MEM_GB`), so `make gates` runs it in groups of units. In each run the top-level
@@ -267,23 +217,14 @@ distinct module, so the reset runs (`GATES_RESET_GROUPS`) and the test runs
 large steps (Icarus, the cell flattening and Verilator) start one at a time. `make gates`
 passes only if every run passes and the groups cover every unit.
 
-Every group passed on the netlist of the present RTL: eight `dp_smoke` groups in
-Verilator and five reset groups in Icarus (3,933 checks and no error each), from one
-`make gates JOBS=2` and a later `make gates GATES_GROUPS=sfb_small
-GATES_RESET_GROUPS=afb_small-afb_branch-afb_fft,sfb_small` after the synthesis channel was
-synthesized again. The two groups that hold the canceller ran again after its weight RAMs
-moved to macros (`make gates GATES_GROUPS=canc_small
-GATES_RESET_GROUPS=canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small
-GATES_PARALLEL=1`), and both passed. The `canc_small` group (87,552 cells at gate level)
-has not run since, because none of its netlists has changed. The two groups that hold the ingress ran again after its lane flush
-was registered, on the new ingress netlist and the present netlists of the other units
-(`make gates GATES_GROUPS=ingress_small,power_small,snap_small,rst_sync,wbank_small
-GATES_RESET_GROUPS=canc_small,ingress_small,power_small,snap_small,rst_sync,wbank_small
-GATES_PARALLEL=1 JOBS=2`), with 140,720 and 228,260 cells at gate level, and both passed. Because
-each of these later runs covers only its own groups, its own verdict is a failure for the
-other units. Every `dp_smoke` run gave the same figures as on the RTL (-73.6 dB error
-and 334 cycles of latency). The figures of each group, with run times and memory, are in
-the verification plan (Gate-level runs).
+Every group passed on the netlists of the RTL before the beamformer, canceller and synthesis
+bank carried the switch flag, before the synthesis bank delivered the first blocks of a
+timeline and before the loader decoded bursts by type: eight `dp_smoke` groups in
+Verilator and five reset groups in Icarus (3,933 checks and no error each). The groups
+that hold the changed units (`comb_small`, `canc_small`, `sfb_small` and the group with
+`wbank_small`) have not been synthesized for gate level and run again on the present RTL,
+so `make gates` has no verdict on it. The figures of each group, with run times and
+memory, are in the verification plan (Gate-level runs).
 
 ### Layout
 
@@ -413,9 +354,9 @@ detailed routing when these figures were taken.
   longer null the users and the restarted solver cancels part of them. A float RLS and the
   Wiener solution with the user present end as far below, so `adp_mask` fails in both
   builds.
-- A clean-clone `.ci/run` took 62 minutes on the 8-core machine beside two layout routes, over the half-hour aim,
-  and 98 minutes (5,883 s) on two cores, inside CI's two hours but with little to spare
-  (see Running).
+- A clean-clone `.ci/run` was last timed on two cores at 98 minutes, on an earlier suite
+  that has since grown, inside CI's two hours but with little to spare (see Running). On
+  the 8-core machine it takes 23 minutes.
 - Two mutants (m22, m23) are waived: each changes the reset value of a register that is
   reloaded on the first edge after reset, which eqy cannot compare.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
@@ -433,9 +374,21 @@ detailed routing when these figures were taken.
 - The testbench's latency measurement picks output blocks by their time tags, not by
   their alignment generation, so after a re-sync to an earlier `SYNC_TIME` it can pair
   blocks of two timelines. No test re-syncs to an earlier time and then measures latency.
-- A lane's marked and overrun outputs still depend on its `tvalid` and `tuser` inputs
-  within the cycle before they reach the flops of `dln_ingress`, so that path uses part
-  of the lane block's port budget.
+- `make synth` fails. With port budgets that add up between units, a path that enters a
+  unit at an input and leaves at an output in the same cycle crosses two boundaries and
+  cannot be held. Such paths are the APB read of the weight bank and register file
+  (`s_apb_paddr` to `s_apb_prdata`, -1196 ps), the ingress's link-drop compare, which takes
+  `LINK_DROP_CYCLES` from the weight bank and returns the drop to it (-1059 ps in the small
+  build), the lane outputs that depend on `tvalid` and `tuser`, the commit controller's
+  time compare into the loader, and the prerotation sign of the solver's boundary cell.
+  The AXI loader's error output, decoded from its burst registers, also misses the 0.2 of
+  the period that an output keeps. Registering these paths moves a cycle of the ports or
+  of the weight bank's internal timing, and was not done. Because `PADDR` is stable from
+  the APB setup phase, the APB read could instead take a two-cycle exception. In layout,
+  such paths of a block that a unit above places are timed by that unit.
+- The gate-level runs (`make gates`) have not been repeated on the netlists of the present
+  beamformer, canceller, synthesis bank and weight bank, and the whole small build was not
+  synthesized on the present RTL (see Measured results).
 - Verilator gives package functions no points and never counts an `if` arm that ends in
   `return`, so the saturation arms of those functions (in the solver's back-substitution
   among them) are not measured by `make coverage`.
