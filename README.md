@@ -15,7 +15,7 @@ released, because `make synth`, `make pnr` and `make gates` do not pass on the p
 | --- | --- |
 | `make check` (CI) | passes |
 | `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | fails: with port budgets that add up between units, 8 of the 27 units run on the present RTL miss, 7 of them on paths straight from an input to an output (worst -1196 ps, the weight bank's APB read), and the whole small build was not run (see Measured results) |
-| `make pnr`, every block of the list routed and timed at both corners | fails: six of the 27 blocks have a passing result for their present key, and the others were not run to the end in the time available or wait on sub-blocks that were not (see Layout) |
+| `make pnr`, every block of the list routed and timed at both corners | fails: one of the 27 blocks has a passing result under the present port budget, and the others were not run to the end in the time available or wait on sub-blocks that were not (see Layout) |
 | `make gates`, the small build's netlist at gate level | not run on the present RTL: every cell of the netlist before the beamformer, canceller, synthesis bank and loader changes passed both runs, and those four units have not run since (see Measured results) |
 
 ```
@@ -305,30 +305,15 @@ of the list.
 
 | Block | Key | Top and parameters | Cells | Macros | Die area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| cordic_vec | `020a71d1a552b217` | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=1) | 23,128 | 0 | 7,724 | 693.3 | 50.4 | 1199.1 | 9.0 | 0 | 0 |
-| cordic_vec_real | `b1ff6c2be6327e50` | dln_cordic_vec (WIDTH=32, ITER=27, PREROT=0) | 22,545 | 0 | 7,516 | 534.2 | 53.0 | 1168.6 | 11.3 | 0 | 0 |
-| qrd_bcell | `2f3c0e106ad8849f` | dln_qrd_bcell around cordic_vec, cordic_vec_real | 5,104 | 2 | 41,737 | 634.8 | 67.4 | 848.5 | 29.1 | 0 | 0 |
-| sfb_ola_sum | `2d9595ae830fcdbc` | dln_sfb_ola_sum | 4,338 | 16 | 6,610 | 848.3 | 47.8 | 1306.0 | 7.0 | 0 | 0 |
-| ingress_elem | `eba45ba455f6a149` | dln_ingress_lane (FIFO_DEPTH=32, MARK_PHASE_W=15) | 6,582 | 0 | 2,592 | 656.2 | 79.5 | 1037.2 | 14.0 | 0 | 0 |
-| ingress_cal | `99fe7d5bf5050d60` | dln_ingress_cal | 8,062 | 0 | 2,886 | 119.8 | 78.8 | 954.2 | 16.6 | 0 | 0 |
+| canc_cmac | `20af82347ce55e03` | dln_cmac_sum (N_TERM=4, CONJ=1) | 30,465 | 0 | 10,356 | 19.0 | 49.9 | 393.9 | 12.9 | 0 | 0 |
 
-These blocks met every check at both corners in the store of the machine they ran on
-(`make pnr`, figures from `syn/pnr_report.py`). The blocks of the list without a passing
-result for their present key are snap, power, wbank_reduced, cordic_rot, cordic_rot_real,
-qrd_bsub_reduced, qrd_icell, qrd_reduced, canc_cmac, canc, sfb_ifft, sfb_weight_lo,
-sfb_weight_hi, sfb_skid, sfb_reduced, ingress_reduced, afb_half, afb_fft, afb_reduced,
-cmac_sum_reduced and comb_reduced. They were not run to the end, because each detailed
-route took 30 to 120 minutes beside the other work and at most two routes run at once, and
-each unit that places sub-blocks waits until its sub-blocks have passed. The figures of
-earlier layouts of the same leaves on an earlier machine, whose results were not kept, are
-left out, because nothing in the store can be checked against them.
-
-ingress_reduced, the ingress at two lanes with the registered lane flush, met setup after
-clock tree synthesis with 4.6 ps to spare (`make pnr PNR_BLOCKS=ingress_reduced`, its
-`4_cts_final.rpt`), where the earlier ingress around its lane blocks missed by 537 ps on
-the unregistered flush. Its worst path after placement, before repair, was the reset's
-recovery into a flop, and no lane flush path was among the paths reported. It was still in
-detailed routing when these figures were taken.
+This block met every check at both corners with the present port budget (`make pnr`,
+figures from `syn/pnr_report.py`), and its result is kept in the store of the machine it
+ran on. The port budget is among the inputs of every key, so the results of earlier
+layouts under the former budget, and the store that held them, no longer count. Every
+other block of the list has no passing result for its present key, so `make pnr` fails.
+A detailed route takes 30 to 80 minutes here and at most two run at once, so the whole
+list cannot be laid out in one working day.
 
 ## Known issues
 
@@ -362,11 +347,9 @@ detailed routing when these figures were taken.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- Layout (`make pnr`, see Layout) is complete for six of the 27 blocks of the list,
-  so `make pnr` fails. The rest were not run to the end in the time available, because a
-  detailed route takes 30 to 120 minutes here and at most two run at once. The results
-  are kept under their keys, so a later run on a machine that keeps the store goes on from
-  them.
+- Layout (`make pnr`, see Layout) has a passing result for one of the 27 blocks of the list
+  under the present port budget, so `make pnr` fails. The results are kept under their
+  keys, so a later run on a machine that keeps the store goes on from them.
 - `ctl_power` takes its canceller measurement from the first post 80 rounds or more after
   a reset and requires every subband to be posted by then. Between 80 and 96 rounds that
   holds only in some runs, so a change that moves the test's timing by some thousands of
