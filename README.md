@@ -310,8 +310,13 @@ of the list.
 This block met every check at both corners with the present port budget (`make pnr`,
 figures from `syn/pnr_report.py`), and its result is kept in the store of the machine it
 ran on. The port budget is among the inputs of every key, so the results of earlier
-layouts under the former budget, and the store that held them, no longer count. Every
-other block of the list has no passing result for its present key, so `make pnr` fails.
+layouts under the former budget, and the store that held them, no longer count. The
+canceller around it (`make pnr PNR_BLOCKS=canc`) stopped in clock tree synthesis, where
+the hold repair reached the flow's buffer limit after 3,944 buffers with -753 ps of hold
+slack left on flops loaded straight from the main beam inputs (`main_pipe_q`). Its
+placement had met setup with 427 ps to spare. The cause of so large a hold deficit has not
+been found. Every other block of the list has no passing result for its present key, so
+`make pnr` fails.
 A detailed route takes 30 to 80 minutes here and at most two run at once, so the whole
 list cannot be laid out in one working day.
 
