@@ -72,9 +72,9 @@ make check
 `bash .ci/run` with an empty `HOME` on the 8-core machine passed in 23 minutes (1,406 s
 with the package installation, instrumented suite 980 s with 123 tests passed and the two
 listed known failures, mutants 415 s beside the formal proofs), with two detailed layout
-routes and a synthesis run on the machine beside it. On two cores it was last measured on
-an earlier, shorter suite, at 98 minutes (5,883 s, `taskset -c 6,7` with every other
-process kept off those cores). `make lint` runs Verilator `-Wall` and slang on both builds, and
+routes and a synthesis run on the machine beside it. Pinned to two cores (`taskset -c
+6,7`, with the layout runs kept on the other six), the same run passed in 46 minutes
+(2,775 s). `make lint` runs Verilator `-Wall` and slang on both builds, and
 `make elab` runs the Yosys structural check. `make coverage` is `make test` on
 instrumented builds followed by the coverage report. It runs every unit and top-level
 test with the same seeds, assertions and known issues, fails on any other failing test,
@@ -315,8 +315,14 @@ layouts under the former budget, and the store that held them, no longer count. 
 canceller around canc_cmac (`make pnr PNR_BLOCKS=canc`) stopped in clock tree synthesis, where
 the hold repair reached the flow's buffer limit after 3,944 buffers with -753 ps of hold
 slack left on flops loaded straight from the main beam inputs (`main_pipe_q`). Its
-placement had met setup with 427 ps to spare. The cause of so large a hold deficit has not
-been found. Every other block of the list has no passing result for its present key, so
+placement had met setup with 427 ps to spare. The snapshot unit (`snap`) stopped in the
+same step after 2,165 buffers, with -78 ps left on its main-beam capture flops
+(`capture_main_p0`). With no minimum input delay, every flop loaded from an input needs
+hold delay for the whole difference between its own clock insertion and the virtual
+clock's, and one SDC gives the virtual clock the fast corner's latency at both corners
+during repair. A repair per corner, or a virtual-clock latency closer to each block's own
+insertion (the budgets add up for any latency), has not been tried. The cause of the
+canceller's much larger deficit has not been found. Every other block of the list has no passing result for its present key, so
 `make pnr` fails.
 A detailed route takes 30 to 80 minutes here and at most two run at once, so the whole
 list cannot be laid out in one working day.
@@ -345,9 +351,6 @@ list cannot be laid out in one working day.
   longer null the users and the restarted solver cancels part of them. A float RLS and the
   Wiener solution with the user present end as far below, so `adp_mask` fails in both
   builds.
-- A clean-clone `.ci/run` was last timed on two cores at 98 minutes, on an earlier suite
-  that has since grown, inside CI's two hours but with little to spare (see Running). On
-  the 8-core machine it takes 23 minutes.
 - Two mutants (m22, m23) are waived: each changes the reset value of a register that is
   reloaded on the first edge after reset, which eqy cannot compare.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
