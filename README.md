@@ -357,8 +357,10 @@ list cannot be laid out in one working day.
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
 - Layout (`make pnr`, see Layout) has a passing result for two of the 27 blocks of the list
-  under the present port budget, so `make pnr` fails. The results are kept under their
-  keys, so a later run on a machine that keeps the store goes on from them.
+  under the present port budget, so `make pnr` fails. The canceller and the snapshot unit
+  stop in clock tree synthesis, where the hold repair of their input-fed flops reaches the
+  flow's buffer limit (-753 ps and -78 ps left, see Layout). The results are kept under
+  their keys, so a later run on a machine that keeps the store goes on from them.
 - `ctl_power` takes its canceller measurement from the first post 80 rounds or more after
   a reset and requires every subband to be posted by then. Between 80 and 96 rounds that
   holds only in some runs, so a change that moves the test's timing by some thousands of
