@@ -73,7 +73,7 @@ make check
 with the package installation, instrumented suite 980 s with 123 tests passed and the two
 listed known failures, mutants 415 s beside the formal proofs), with two detailed layout
 routes and a synthesis run on the machine beside it. Pinned to two cores (`taskset -c
-6,7`, with the layout runs kept on the other six), the same run passed in 46 minutes
+6,7`, with layout runs beside it, most of them kept on the other six), the same run passed in 46 minutes
 (2,775 s). `make lint` runs Verilator `-Wall` and slang on both builds, and
 `make elab` runs the Yosys structural check. `make coverage` is `make test` on
 instrumented builds followed by the coverage report. It runs every unit and top-level
