@@ -322,7 +322,9 @@ hold delay for the whole difference between its own clock insertion and the virt
 clock's, and one SDC gives the virtual clock the fast corner's latency at both corners
 during repair. A repair per corner, or a virtual-clock latency closer to each block's own
 insertion (the budgets add up for any latency), has not been tried. The cause of the
-canceller's much larger deficit has not been found. Every other block of the list has no passing result for its present key, so
+canceller's much larger deficit has not been found. The reduced beamformer (`comb_reduced`) stopped
+in macro placement, which found no balanced partition of its 12 beam-sum blocks at 40% or
+at 25% utilization (MPL-0045). Every other block of the list has no passing result for its present key, so
 `make pnr` fails.
 A detailed route takes 30 to 80 minutes here and at most two run at once, so the whole
 list cannot be laid out in one working day.
