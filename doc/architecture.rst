@@ -171,7 +171,9 @@ At the ingress output, lane ``e`` of a cycle is the calibrated, masked sample of
 slot ``s`` is subband ``dln_subband(s, l)`` of the frame with tag ``tag``. That frame's
 analysis uses the 256 samples ending with the last sample of input frame ``tag``, and the
 sideband is that input frame's sideband. The beamformer, canceller and synthesis bank keep
-this order. User beam data also carries the beam's weight epoch, constant over a frame.
+this order. User beam data also carries the beam's weight epoch and a switch flag, both constant over
+a frame. The flag is set on the frame in which the beam's own weights or the auxiliary set
+switched, because two commits can carry one epoch number.
 
 Weight tables
 -------------
