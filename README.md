@@ -15,7 +15,7 @@ released, because `make synth`, `make pnr` and `make gates` do not pass on the p
 | --- | --- |
 | `make check` (CI) | passes |
 | `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | fails: with port budgets that add up between units, 8 of the 27 units run on the present RTL miss, 7 of them on paths straight from an input to an output (worst -1196 ps, the weight bank's APB read), and the whole small build was not run (see Measured results) |
-| `make pnr`, every block of the list routed and timed at both corners | fails: two of the 27 blocks have a passing result under the present port budget, and the others were not run to the end in the time available or wait on sub-blocks that were not (see Layout) |
+| `make pnr`, every block of the list routed and timed at both corners | fails: three of the 27 blocks have a passing result under the present port budget, and the others were not run to the end in the time available or wait on sub-blocks that were not (see Layout) |
 | `make gates`, the small build's netlist at gate level | not run on the present RTL: every cell of the netlist before the beamformer, canceller, synthesis bank and loader changes passed both runs, and those four units have not run since (see Measured results) |
 
 ```
@@ -306,11 +306,13 @@ of the list.
 | Block | Key | Top and parameters | Cells | Macros | Die area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | canc_cmac | `20af82347ce55e03` | dln_cmac_sum (N_TERM=4, CONJ=1) | 30,465 | 0 | 10,356 | 19.0 | 49.9 | 393.9 | 12.9 | 0 | 0 |
+| power | `eb925cbfde4796d1` | dln_power (N_USER=2) | 34,516 | 0 | 11,831 | 246.4 | 81.6 | 358.5 | 34.6 | 0 | 0 |
 | cmac_sum_reduced | `19e84f473b468660` | dln_cmac_sum (N_TERM=5, CONJ=0) | 38,571 | 0 | 13,057 | 28.6 | 50.2 | 389.6 | 14.2 | 0 | 0 |
 
 These blocks met every check at both corners with the present port budget (`make pnr`,
 figures from `syn/pnr_report.py`), and their results are kept in the store of the machine
-they ran on. The port budget is among the inputs of every key, so the results of earlier
+they ran on. The power meter is a unit of `dln_top`, so its ports meet the budget that
+adds up with its neighbours'. The port budget is among the inputs of every key, so the results of earlier
 layouts under the former budget, and the store that held them, no longer count. The
 canceller around canc_cmac (`make pnr PNR_BLOCKS=canc`) stopped in clock tree synthesis, where
 the hold repair reached the flow's buffer limit after 3,944 buffers with -753 ps of hold
@@ -358,7 +360,7 @@ list cannot be laid out in one working day.
 - A restart every 50 us (faster than the 114-round spacing) keeps a re-pointed beam from
   ever posting, so it runs without cancellation until the re-points slow down
   (`make top TEST=adp_soak`, `adp_fastrestart`).
-- Layout (`make pnr`, see Layout) has a passing result for two of the 27 blocks of the list
+- Layout (`make pnr`, see Layout) has a passing result for three of the 27 blocks of the list
   under the present port budget, so `make pnr` fails. The canceller and the snapshot unit
   stop in clock tree synthesis, where the hold repair of their input-fed flops reaches the
   flow's buffer limit (-753 ps and -78 ps left, see Layout). The results are kept under
