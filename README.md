@@ -15,7 +15,7 @@ released, because `make synth`, `make pnr` and `make gates` do not pass on the p
 | --- | --- |
 | `make check` (CI) | passes |
 | `make synth`, every unit of the large build at 2170 ps, and the whole small build timed whole | fails: with port budgets that add up between units, 8 of the 27 units run on the present RTL miss, 7 of them on paths straight from an input to an output (worst -1196 ps, the weight bank's APB read), and the whole small build was not run (see Measured results) |
-| `make pnr`, every block of the list routed and timed at both corners | fails: three of the 27 blocks have a passing result under the present port budget, and the others were not run to the end in the time available or wait on sub-blocks that were not (see Layout) |
+| `make pnr`, every block of the list routed and timed at both corners | fails: three of the 27 blocks have a passing result under the present port budget. The canceller and the snapshot unit stop in clock tree synthesis and the reduced beamformer in macro placement, and the others were not run to the end in the time available or wait on sub-blocks that were not (see Layout) |
 | `make gates`, the small build's netlist at gate level | not run on the present RTL: every cell of the netlist before the beamformer, canceller, synthesis bank and loader changes passed both runs, and those four units have not run since (see Measured results) |
 
 ```
